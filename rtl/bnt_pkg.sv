@@ -135,18 +135,18 @@ package bnt_pkg;
 
   // event counters
   typedef enum logic [3:0] {
-    CNT_COMMIT   = 4'd0,
-    CNT_STASH    = 4'd1,
-    CNT_BERR     = 4'd2,
-    CNT_RERR     = 4'd3,
-    CNT_POISON   = 4'd4,
-    CNT_SNOOP    = 4'd5,
-    CNT_SNP_HIT  = 4'd6,
-    CNT_LOSS     = 4'd7,
-    CNT_STARVE   = 4'd8,
-    CNT_RD_HOME  = 4'd9,
-    CNT_RD_BUF   = 4'd10,
-    CNT_PERR     = 4'd11
+    CNT_COMMIT  = 4'd0,
+    CNT_STASH   = 4'd1,
+    CNT_BERR    = 4'd2,
+    CNT_RERR    = 4'd3,
+    CNT_POISON  = 4'd4,
+    CNT_SNOOP   = 4'd5,
+    CNT_SNP_HIT = 4'd6,
+    CNT_LOSS    = 4'd7,
+    CNT_STARVE  = 4'd8,
+    CNT_RD_HOME = 4'd9,
+    CNT_RD_BUF  = 4'd10,
+    CNT_PERR    = 4'd11
   } cnt_e;
   localparam int NUM_CNT = 12;
 
@@ -178,9 +178,5 @@ package bnt_pkg;
   localparam int CNT_STRIDE = 8;
 
   localparam logic [31:0] ID_VALUE = 32'h424e_5401;
-
-  function automatic logic [LADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
-    return addr[ADDR_W-1:OFFS_W];
-  endfunction
 
 endpackage
