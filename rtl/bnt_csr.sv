@@ -63,6 +63,8 @@ module bnt_csr
   } dec_t;
 
   dec_t                dec;
+  logic [        11:0] word_addr;
+  logic                pready_r;
   logic                setup;
   logic                access;
   logic                wr;
@@ -102,32 +104,32 @@ module bnt_csr
     end
   end
 
-  // address decode
+  // address decode, paddr[1:0] ignored
+  assign word_addr = {i_paddr[11:2], 2'b00};
+
   always_comb begin
     dec = '0;
-    dec.win_idx = i_paddr[5+:WIN_W];
-    dec.win_reg = wreg_e'(i_paddr[4:2]);
-    dec.cnt_idx = i_paddr[3+:CNT_W];
-    dec.cnt_hi = i_paddr[2];
-    if (i_paddr[1:0] == 2'b00) begin
-      unique case (i_paddr)
-        REG_ID:          dec.id = 1'b1;
-        REG_PARAM0:      dec.param0 = 1'b1;
-        REG_PARAM1:      dec.param1 = 1'b1;
-        REG_CTRL:        dec.ctrl = 1'b1;
-        REG_IRQ_STATUS:  dec.irq_status = 1'b1;
-        REG_IRQ_ENABLE:  dec.irq_enable = 1'b1;
-        REG_PERR_STATUS: dec.perr_status = 1'b1;
-        default: begin
-          if (i_paddr >= REG_WIN_BASE && i_paddr < REG_WIN_BASE + 12'(NUM_WIN * WIN_STRIDE)) begin
-            dec.win = i_paddr[4:2] <= 3'(WREG_CTRL);
-          end
-          if (i_paddr >= REG_CNT_BASE && i_paddr < REG_CNT_BASE + 12'(NUM_CNT * CNT_STRIDE)) begin
-            dec.cnt = 1'b1;
-          end
+    dec.win_idx = word_addr[5+:WIN_W];
+    dec.win_reg = wreg_e'(word_addr[4:2]);
+    dec.cnt_idx = word_addr[3+:CNT_W];
+    dec.cnt_hi = word_addr[2];
+    unique case (word_addr)
+      REG_ID:          dec.id = 1'b1;
+      REG_PARAM0:      dec.param0 = 1'b1;
+      REG_PARAM1:      dec.param1 = 1'b1;
+      REG_CTRL:        dec.ctrl = 1'b1;
+      REG_IRQ_STATUS:  dec.irq_status = 1'b1;
+      REG_IRQ_ENABLE:  dec.irq_enable = 1'b1;
+      REG_PERR_STATUS: dec.perr_status = 1'b1;
+      default: begin
+        if (word_addr >= REG_WIN_BASE && word_addr < REG_WIN_BASE + 12'(NUM_WIN * WIN_STRIDE)) begin
+          dec.win = word_addr[4:2] <= 3'(WREG_CTRL);
         end
-      endcase
-    end
+        if (word_addr >= REG_CNT_BASE && word_addr < REG_CNT_BASE + 12'(NUM_CNT * CNT_STRIDE)) begin
+          dec.cnt = 1'b1;
+        end
+      end
+    endcase
     dec.hit = dec.id || dec.param0 || dec.param1 || dec.ctrl || dec.irq_status ||
               dec.irq_enable || dec.perr_status || dec.win || dec.cnt;
     dec.ro = dec.id || dec.param0 || dec.param1 || dec.cnt;
@@ -190,7 +192,16 @@ module bnt_csr
     end
   end
 
-  assign o_pready  = 1'b1;
+  // ready from the first cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+    end else begin
+      pready_r <= 1'b1;
+    end
+  end
+
+  assign o_pready  = pready_r;
   assign o_prdata  = prdata_r;
   assign o_pslverr = pslverr_r;
 

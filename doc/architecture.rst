@@ -1,0 +1,525 @@
+===========================
+Benitoite-IOCB architecture
+===========================
+
+bnt_iocb turns AXI4 writes and reads into coherent line transactions on the host port. A
+write burst is split into line segments, and every segment gets a tracker, which is register
+state read by every unit. A tracker requests ownership of its line as soon as its address is
+known, while its data arrives and while older lines of its chain wait for their turn. Line
+data lands in a buffer of 128 slots of 64 bytes that are allocated apart from the trackers.
+Every AXI ID with writes outstanding is mapped to an ordering chain, and a line commits only
+when it holds its chain's token. Snoops use a CAM port of their own and are answered from
+live tracker state and the buffer in a fixed three cycles.
+
+The block runs on one clock, i_clk, at 425 MHz on ASAP7, with one synchronous active-low
+reset. A logic stage has about 2.2 ns. What is seen at the ports is specified in the
+Benitoite-IOCB interface document, which this document follows in its terms.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Job
+   * - bnt_axi_in
+     - AW, W and AR acceptance. ID to chain mapping, the burst table, and the splitter that
+       cuts every burst into line segments, one a cycle. Stash resolution against CTRL and
+       the windows. W staging and beat merge. B in per-ID order and R in AR order.
+   * - bnt_trk
+     - The trackers. Allocation from a free pool, tracker state, the same-line tail flag and
+       predecessor wait, release. The two-stage line-address CAM with a request-side port and a
+       snoop port. The ready-to-commit vector.
+   * - bnt_req
+     - The request channel. Issue of OWN, OWN_D and RD_ONCE, old-data slot reservation,
+       upgrades, the byte-enable fallback and the starvation rule. Decode of the response and
+       read-data channels into grant events and inbound buffer writes, and the check that a
+       tag is waiting.
+   * - bnt_ord
+     - Per-chain linked lists and tokens, commit selection, cut-through, the commit queue, the
+       write-data channel, posting and unlinking.
+   * - bnt_snp
+     - The snoop pipeline, the snoop rules, loss events, commit blocking and the snoop
+       response channel.
+   * - bnt_buf
+     - Line data and byte masks in register-file macros behind a RAM wrapper, per-slot poison,
+       the slot pool and its reservation rules, port arbitration and the old-data merge.
+   * - bnt_rd
+     - Read lines. Lookup, service from a committed line in the buffer, wait for a partial
+       committed line to post, RD_ONCE through read entries and read slots.
+   * - bnt_csr
+     - APB registers, stash windows, counters and interrupts.
+
+Shared types, opcodes and sizes are in bnt_pkg. The top level bnt_iocb wires the units and
+holds the o_hp_active register.
+
+.. list-table:: What passes between units
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - From, to
+     - Signals
+     - Carries
+   * - bnt_trk to every unit
+     - o_trk, o_cready
+     - live tracker state and the ready-to-commit vector
+   * - bnt_axi_in, bnt_trk
+     - alloc valid, ready, seg, idx
+     - one segment allocated per handshake
+   * - bnt_buf, bnt_axi_in
+     - wslot vld, idx, take
+     - a data slot for a segment's first beat
+   * - bnt_axi_in to bnt_buf, bnt_trk, bnt_ord
+     - wseg valid, ready, idx, slot, mask, poison, data
+     - a whole segment written to its data slot (data_done)
+   * - bnt_ord to bnt_axi_in
+     - commit valid, burst, post valid, burst
+     - per-burst commit and post counts for the read wait and for B
+   * - bnt_axi_in, bnt_rd
+     - rline valid, ready, laddr, rdat valid, ready, data, poison
+     - read lines in AR order and their data
+   * - bnt_snp, bnt_trk
+     - scam valid, laddr, match
+     - snoop CAM port
+   * - bnt_rd, bnt_trk
+     - rlook valid, ready, laddr, done, hit, idx
+     - read lookup on the request-side CAM port
+   * - bnt_req to bnt_trk
+     - issue, beonly, grant
+     - request events
+   * - bnt_buf, bnt_req
+     - oslot vld, idx, take, ind valid, slot, data, poison
+     - old-data slots and inbound data writes
+   * - bnt_ord, bnt_req
+     - head, starve_ok, starve_take, grant
+     - chain heads and starved commit-queue reservations
+   * - bnt_snp to bnt_trk, bnt_buf, bnt_req
+     - loss, rereq
+     - ownership lost, response handshaken
+   * - bnt_snp to bnt_ord
+     - snp_blk
+     - commit block in the decision cycle
+   * - bnt_snp, bnt_buf
+     - sbuf req, slot, rdata, rpoison
+     - old data for INV_DATA
+   * - bnt_ord, bnt_buf
+     - cbuf req, slot, gnt, rdata, rmask
+     - commit queue reads
+   * - bnt_ord to bnt_trk
+     - commit, post, unlink
+     - commit, post and chain events
+   * - bnt_buf to bnt_trk
+     - merge
+     - old data copied into the data slot
+   * - bnt_trk to bnt_buf
+     - rel idx, data slot, old vld, old slot
+     - slots returned at release
+   * - bnt_rd, bnt_buf
+     - rslot vld, idx, take, rfree, rbuf req, slot, gnt
+     - read slots and R buffer reads
+   * - bnt_rd, bnt_req
+     - rdreq valid, ready, entry, laddr, rd_wait, rd_slot, rdd valid, entry, poison
+     - RD_ONCE issue and RD_DATA arrival
+   * - bnt_rd to bnt_trk
+     - pin, unpin
+     - a read holds a committed line's data slot
+   * - bnt_csr to bnt_axi_in
+     - stash_en, win
+     - stash control and windows
+   * - every unit to bnt_csr
+     - cnt_ev, irq_ev, perr, perr_tag
+     - counter and interrupt events
+
+Tracker state
+=============
+
+A tracker's state is a trk_t held in registers by bnt_trk and read by every unit. Every
+change is made by one of the events below and is visible in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Meaning
+   * - act
+     - allocated
+   * - laddr, chain, burst
+     - line address, ordering chain and burst table entry of the segment
+   * - relaxed
+     - may commit without the token
+   * - stash, core
+     - stash decision and target core, resolved by bnt_axi_in when the segment is split
+   * - covered
+     - the segment covers all 64 bytes of the line by address
+   * - last
+     - last segment of its burst
+   * - tail
+     - youngest tracker of its line
+   * - wait_pred
+     - waiting for the release of its same-line predecessor
+   * - own
+     - ownership, IDLE, PEND (request outstanding) or HELD
+   * - need_d
+     - the line needs old data. Set at allocation when not covered, or at data_done when
+       covered, the mask is partial and the tracker is not starved.
+   * - upg
+     - an upgrade OWN_D is outstanding while the tracker holds the line
+   * - old_vld, old_slot
+     - an old-data slot is reserved, and its index
+   * - old_here
+     - the GRANT_D data of the current grant is in the old-data slot
+   * - data_done, data_slot
+     - the segment is written, and the index of its data slot
+   * - full
+     - the segment's byte mask is all ones
+   * - merged
+     - the old data is copied into the data slot for the current grant
+   * - be_only
+     - the line will be written as WB with byte enables
+   * - wpoison
+     - a W beat of the segment was poisoned
+   * - opoison
+     - the current GRANT_D was poisoned
+   * - losses
+     - ownership losses, 0 to 2, saturating
+   * - starved
+     - two losses taken
+   * - rereq_wait
+     - lost, waiting for the snoop response handshake
+   * - committed, posted
+     - commit and post done
+   * - unlinked
+     - the chain's head has moved past the tracker
+   * - pinned
+     - a read holds the tracker's data slot
+
+A tracker is ready to commit when it holds ownership, has no upgrade outstanding, has its
+data written, is not committed, and its line is whole or will be written with byte enables:
+
+.. code-block:: text
+
+   o_cready[i] = act & own == HELD & !upg & data_done & !committed &
+                 (full | (need_d & old_here & merged) | be_only)
+
+o_cready is computed from the tracker registers, so it reflects every event up to the
+previous cycle.
+
+Events
+======
+
+Every event is a single-cycle pulse, and the state change it causes is visible in the next
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 14 54
+
+   * - Event
+     - From
+     - To
+     - Effect
+   * - alloc
+     - bnt_axi_in, bnt_trk
+     - bnt_ord
+     - Tracker o_alloc_idx is allocated for the segment. bnt_ord appends it to the segment's
+       chain.
+   * - wseg handshake
+     - bnt_axi_in, bnt_buf
+     - bnt_trk, bnt_ord
+     - The segment is written into its data slot with its mask and poison (data_done). bnt_ord
+       may cut through.
+   * - issue
+     - bnt_req
+     - bnt_trk
+     - A request is loaded into the request output register. own goes to PEND, or upg to 1
+       for an OWN_D while HELD. With old_new, an old-data slot is taken in this cycle
+       (old_vld, old_slot).
+   * - beonly
+     - bnt_req
+     - bnt_trk
+     - The line will be written as WB with byte enables.
+   * - grant
+     - bnt_req
+     - bnt_trk, bnt_ord
+     - The handshake cycle of a GRANT or GRANT_D. own goes to HELD and upg to 0. With data,
+       old_here is set and opoison takes the message's poison.
+   * - merge
+     - bnt_buf
+     - bnt_trk
+     - The old data is copied into the data slot (merged).
+   * - loss
+     - bnt_snp
+     - bnt_trk, bnt_buf, bnt_req
+     - The decision cycle of an INV or INV_DATA. own goes to IDLE, or to PEND during an
+       upgrade. merged and old_here are cleared, losses increments, starved is set at 2, and
+       rereq_wait is set.
+   * - rereq
+     - bnt_snp
+     - bnt_trk
+     - The INV or INV_DATA response was handshaken. rereq_wait is cleared.
+   * - snp_blk
+     - bnt_snp
+     - bnt_ord
+     - In the decision cycle, every tracker whose line matched must not commit.
+   * - commit
+     - bnt_ord
+     - bnt_trk, bnt_axi_in
+     - committed is set. The burst's commit count advances.
+   * - post
+     - bnt_ord
+     - bnt_trk, bnt_axi_in, bnt_rd
+     - The write-data handshake. posted is set. The burst's post count advances.
+   * - unlink
+     - bnt_ord
+     - bnt_trk
+     - The chain's head has moved past these trackers.
+   * - pin, unpin
+     - bnt_rd
+     - bnt_trk
+     - A read takes or lets go of a committed line's data slot.
+   * - release
+     - bnt_trk
+     - bnt_buf
+     - The tracker is freed, and its data slot and old-data slot (if old_vld) return to the
+       pool. Release needs posted, unlinked and not pinned. A pin in the same cycle keeps the
+       tracker.
+
+A home message is taken in its handshake cycle. bnt_req decodes the tag of a GRANT or
+GRANT_D combinationally into the grant event of that cycle, so a snoop handshaken in the same
+cycle decides, in the next cycle, on the granted state.
+
+CAM
+===
+
+bnt_trk compares line addresses of all trackers on two ports, in two stages. The split of
+the 58-bit compare and its reduction over the stages is left to bnt_trk's design.
+
+The snoop port takes i_scam_valid and i_scam_laddr, which are the snoop channel's handshake
+and address in the handshake cycle. o_scam_match is registered and is valid in the next
+cycle, the decision cycle, with one bit for every active tracker whose line address matches.
+
+The request port serves allocation lookups and read lookups. An allocation lookup finds the
+line's tail, the youngest active tracker of the same line, including allocations that are
+still inside the CAM's stages. The new tracker becomes the tail, takes the old tail as its
+predecessor and sets wait_pred. The link is checked against the predecessor's identity when
+it is made, so a predecessor released during the lookup is not waited on. A read lookup
+(i_rlook_valid, i_rlook_laddr) returns its result two cycles later on o_rlook_done,
+o_rlook_hit and o_rlook_idx, where idx is the line's tracker that is not waiting for a
+predecessor.
+
+Write path
+==========
+
+AW acceptance maps the ID to a chain and enters the burst in the burst table. The splitter
+then issues one segment a cycle, with no dead cycle between bursts, and every segment
+allocates a tracker. The segment carries the line address, chain, burst, relaxed bit,
+resolved stash and core, the covered flag and the last flag.
+
+A data slot is taken from the pool at a segment's first W beat. The beats of a segment merge
+in a staging register, byte by byte under their strobes, and the segment is written to its
+slot once, at its end, with its byte mask and poison. That write is the wseg handshake and
+sets data_done. At line rate the buffer's write port carries one segment a cycle. The depth of
+the W input path and the way beats that lead their AW are held are left to bnt_axi_in's
+design.
+
+bnt_axi_in counts commits and posts per burst. It sends B once every line of a burst has
+posted, in AW order per ID, with SLVERR when a W beat of the burst was poisoned. A burst's
+count of segments is known once the splitter has finished it.
+
+Requests
+========
+
+bnt_req reads tracker state and issues one request a cycle into the request output register.
+A tracker is eligible when it is active, not waiting for a predecessor, not waiting for a
+snoop response handshake, and either holds no ownership and has no request outstanding, or
+needs an upgrade. The opcode follows these rules:
+
+* A covered line requests OWN.
+* A line that is not covered requests OWN_D and reserves an old-data slot when the request is
+  issued. bnt_buf offers an old-data slot only while more than W_SLOT_RESERVE slots stay
+  free.
+* A covered line that holds ownership, is not starved and is not committed, and whose mask
+  turns out partial, sends OWN_D while it holds the line (upg).
+* A line that needs old data and cannot have an old-data slot requests OWN, or gives up its
+  upgrade, once it is its chain's head. It is marked be_only.
+* A starved line requests only while it is its chain's head (o_head) and its data is written,
+  always with OWN, and only when bnt_ord offers it a commit-queue entry (o_starve_ok). The
+  issue takes that entry (o_starve_take). It is written as WB with byte enables unless its
+  mask is full.
+
+Read entries offer RD_ONCE requests through rdreq. The interface requires requests to be
+issued fairly among trackers and read entries, and a request with no competition to be
+presented within 2 cycles of the first cycle in which its tracker may request. The arbiter's
+structure and its pipelining are left to bnt_req's design within those rules.
+
+On the response channel a GRANT for a tracker with an OWN outstanding becomes the grant
+event. On the read-data channel a GRANT_D becomes the grant event with data, and its data and
+poison are written to the tracker's old-data slot through the inbound write, which is never
+stalled. An RD_DATA is written to its read entry's slot (rd_slot) and signalled to bnt_rd on
+rdd. A message whose tag is not waiting raises its bit of o_perr with the tag on o_perr_tag
+and changes nothing else.
+
+Ordering
+========
+
+bnt_ord keeps each chain's trackers in a linked list in allocation order. The token belongs
+to the head, the oldest uncommitted line of the chain. o_head marks the head of every chain.
+A relaxed line may commit without the token. Once it has committed, the head passes over it,
+one hop a cycle, so a strict line still waits for every earlier line of its chain. As the
+head moves past trackers, bnt_ord raises their bits of o_unlink.
+
+Commit selection does not search the trackers in one cycle. Each chain keeps a registered
+head-ready flag and a prefetched next head. Strict commits are chosen by a 16-way arbiter
+over the chains, and relaxed lines come from a separate pipelined arbiter that takes the
+commit slot only when no head is ready. At most one line commits a cycle. A tracker commits
+in cycle t only if o_cready is set for it in cycle t and its snp_blk bit is clear, so a loss
+in cycle t stops its commit from cycle t+1 on. The one exception is a starved line, which
+commits in its grant's handshake cycle. bnt_ord watches the grant event for it, and it uses
+the commit-queue entry reserved for its chain. For the commit bound in the interface, the
+arbiter passes over a ready head at most once per other chain, and a ready head with no
+competition commits within 2 cycles of its grant's handshake, one cycle for the grant to
+reach the tracker and one for the registered head-ready flag. The relaxed arbiter's pipeline
+is left to bnt_ord's design.
+
+A commit pushes the line into the commit queue (CQ_DEPTH entries) and passes the token on.
+The queue reads each line's data slot from the buffer, with its mask, and sends WB or
+WR_STASH. The byte enables are all ones for a whole line and the stored mask for a be_only
+line. The poison is wpoison OR (merged AND opoison). The write-data handshake is the post
+event. The queue is a single FIFO, so the home receives every chain's lines in commit order.
+
+A head cuts through when it is ready as its segment is written and finds the commit queue
+and the write-data output empty. It commits in the wseg handshake cycle, and its write-data
+message is built from the segment's data on the wseg bus through a bypass, while the buffer
+is written in parallel. This keeps the stash request within 4 cycles of the line's last W
+beat. A snoop block in that cycle stops the cut-through like any other commit.
+
+Snoop pipeline
+==============
+
+A snoop never touches the request side. It takes the same three cycles for every answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - handshake
+     - The snoop address goes straight from the port to the CAM's snoop port.
+   * - t+1
+     - decision
+     - The registered match is reduced to the tracker that is not waiting for a predecessor.
+       Its live state, with a grant of cycle t already applied, selects the answer. snp_blk
+       stops the commit of every matched tracker in this cycle. An INV or INV_DATA raises the
+       loss event. For INV_DATA the buffer read of old_slot is issued at top priority and is
+       never refused.
+   * - t+2
+     - response
+     - The buffer data arrives, and the response register is loaded with opcode, tag, data
+       and poison.
+   * - t+3
+     - output
+     - o_hp_sr_valid is high when the response register was free.
+
+.. list-table:: Snoop rules in the decision cycle
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Tracker state
+     - Answer
+     - Afterwards
+   * - none, or own is not HELD, or posted
+     - MISS
+     - unchanged
+   * - own is HELD, not committed, old_here clear
+     - INV
+     - loss
+   * - own is HELD, not committed, old_here set
+     - INV_DATA with the data and poison of old_slot
+     - loss
+   * - committed, not posted
+     - WB_PEND
+     - unchanged
+
+When the response register is still held by an earlier answer, the new answer waits in a
+response queue behind it. o_hp_snp_ready is a credit, so the snoops in the pipeline and the
+queue never overflow it. The queue's depth is left to bnt_snp's design. The rereq event
+follows the handshake of an INV or INV_DATA response.
+
+Line buffer
+===========
+
+Eight fakeregfile_128x64 macros hold the 128 slots of 64 bytes, and a ninth holds the 64-bit
+byte mask of each slot. The macros are one-read one-write with a bit write mask and sit
+behind the RAM wrapper. One slot write and one slot read can take place every cycle. Reads
+are synchronous, so data appears on o_rdata, o_rmask and o_rpoison in the cycle after the
+read is granted. A read in the same cycle as a write of the same slot returns the new data.
+Poison is kept per slot.
+
+Slots are taken from one free pool under these rules:
+
+* A data slot is taken at a segment's first W beat (o_wslot).
+* An old-data slot is taken when an OWN_D is issued (o_oslot), and is offered only while more
+  than W_SLOT_RESERVE slots stay free.
+* A read slot is taken when an RD_ONCE is issued (o_rslot), and at most NUM_RD slots are held
+  by reads.
+* Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a
+  read slot.
+
+A tracker that needs old data, holds it (old_here) and has its data written is merged. The
+buffer reads the old-data slot and writes the bytes that the segment's mask leaves clear into
+the data slot, then raises the merge event. A loss clears the merge, and the next GRANT_D is
+merged again. The interface's commit bound needs a merge to finish within 4 cycles when the
+ports are free. How a merge candidate is picked is left to bnt_buf's design within that
+figure.
+
+.. list-table:: Buffer port priorities, highest first
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Write port
+     - Read port
+   * - inbound data (GRANT_D, RD_DATA), never stalled
+     - snoop data, never refused
+   * - aged merge
+     - aged merge or aged R read
+   * - W segment
+     - commit queue
+   * - merge
+     - R read
+   * -
+     - merge
+
+A merge or an R read ages when it has waited AGE_LIMIT cycles. At line rate the write port
+carries one W segment a cycle and the read port one commit a cycle. Grant data, merges and
+reads use the cycles left, and W is held off when they take the write port. The way waiting
+times are kept is left to bnt_buf's design.
+
+Reads
+=====
+
+bnt_axi_in records, at each AR handshake, the AW bursts already accepted on the same ID,
+counting an AW of the same cycle. The read waits until all of them have committed and is then
+split into read lines for bnt_rd, in AR order.
+
+bnt_rd looks each line up on the CAM's request port. A hit on a committed, unposted tracker
+whose slot holds the whole line (full, or merged) is copied from the buffer, and the tracker
+is pinned until the copy is read. A hit on a committed, unposted tracker that does not hold
+the whole line waits until it posts. Every other line takes a read slot and a read entry and
+sends RD_ONCE. bnt_rd tells bnt_req which entries wait for RD_DATA (rd_wait) and where their
+slots are (rd_slot). Read data returns to bnt_axi_in in AR order on rdat, with poison, and
+bnt_axi_in builds the R beats. A read takes a slot only after its same-ID wait ends, so reads
+never hold slots that older writes need.
+
+Registers
+=========
+
+bnt_csr is the APB slave. It holds CTRL, the interrupt status and enable, PERR_STATUS, the
+eight stash windows (passed to bnt_axi_in as win_t with line-address bounds) and the twelve
+64-bit counters, which count the cnt_ev pulses. o_irq is registered. The register map is in
+the interface document.

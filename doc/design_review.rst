@@ -1,0 +1,173 @@
+=============
+Design review
+=============
+
+The architecture was checked against the requirements by working concrete cases through it
+(operations that meet on the same state, full queues, errors and resets in mid-operation)
+and by recomputing its budgets. Every row below is a fault that was shown with a failing
+case, and its fix is part of the design. Rows DR1 to DR11 come from the check of the first
+plan, and rows SR1 to SR6 from a second check of the revised plan. Where a later fix
+replaced an earlier one, the row gives the fix in force.
+
+The covering tests are top-level tests of the harness. The protocol models are run by
+``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 33 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR1
+     - Three short writes land in one line. The third links to the first tracker, so two
+       successors request the line when it is released. Bursts that share a line and are
+       allocated in consecutive cycles miss each other in the two-stage CAM, and a
+       predecessor released during the lookup is waited on forever. The result is two OWN_D
+       for one line, stale bytes written over newer ones, or a hang.
+     - critical
+     - A tail flag per line, with a new tracker linked to the tail only. The CAM forwards
+       allocations still in its stages. The predecessor's identity is checked when the link
+       is made. An assertion allows at most one tracker per line requesting or owning.
+     - t_dr1, make model (not yet run)
+   * - DR2
+     - A snoop looks a line up and the line commits before the snoop decides, yet the snoop
+       answers INV, so the agent takes the line and the queued WB overwrites it. A snoop
+       taken in the grant's cycle that reads the state before the grant answers MISS while
+       the bridge goes on to own the line.
+     - critical
+     - The decision stage reads live tracker state with a same-cycle grant applied first. A
+       snoop hit blocks that tracker's commit in the decision cycle.
+     - t_dr2, make model (not yet run)
+   * - DR3
+     - The home accepts an INV after the bridge's re-request for the same line, grants the
+       line while its directory still names the bridge, and then gives it to the agent, so
+       the line has two owners. A WB accepted before its WB_PEND leaves the home waiting for
+       a write that already came.
+     - critical
+     - A tracker re-requests only after its snoop response is handshaken. The home orders a
+       line's messages across the request, write-data and snoop-response channels, and a
+       WB_PEND is completed by the write in either order. A line posted before the snoop
+       decides answers MISS.
+     - t_dr3, make model (not yet run)
+   * - DR4
+     - A partial line loses ownership after its merge, an agent writes other bytes, and the
+       line commits its stale merged bytes over them after the next grant. Under a hammering
+       agent a starved OWN_D line loses again before every merge, and a starved OWN line
+       loses to other commits or a full commit queue.
+     - critical
+     - A loss clears the merge. A starved line requests OWN and is written as WB with byte
+       enables unless its mask is full. It has a reserved commit-queue entry and commits in
+       its grant's cycle, so a snoop in that cycle answers WB_PEND.
+     - t_dr4, make model (not yet run)
+   * - DR5
+     - A 100-byte packet at 0x1000 in two full-width beats. The second line is covered by
+       address, takes OWN and then has strobe holes, so every packet tail is written as a
+       partial WB, unmerged and never stashed.
+     - major
+     - A covered line requests OWN at once. If its strobes leave holes, it sends OWN_D while
+       it holds the line (an upgrade), and it is merged and can be stashed. This replaces
+       the first fix, in which the last line waited for its strobes (see SR5).
+     - t_dr5 (not yet run)
+   * - DR6
+     - ID 3 writes a line with strobe holes, which commits and waits in the commit queue. A
+       read on ID 3 to the line sends RD_ONCE, the home serves it before the WB, and the read
+       returns stale bytes.
+     - major
+     - A read line whose tracker is committed and unposted but not whole waits until it
+       posts. The home snoops the bridge for an RD_ONCE to a line the bridge holds.
+     - t_dr6 (not yet run)
+   * - DR7
+     - GRANT_D brings poisoned data, the merge copies it, and the line is written as a clean
+       whole WB. INV_DATA has no poison field for poisoned old data.
+     - major
+     - Old-data poison carries into a merged line, which is written with poison and never
+       stashed. The snoop response and the write data carry poison. B is SLVERR only for
+       poison on a W beat.
+     - t_dr7 (not yet run)
+   * - DR8
+     - A registered snoop input, two CAM stages, a rules stage and a registered response give
+       a MISS in 4 cycles against 3. Misses and hits at different latencies collide on the
+       one response channel.
+     - major
+     - One fixed 3-cycle pipeline for every answer, with the CAM compare taken straight from
+       the port in the handshake cycle.
+     - t_dr8 (not yet run)
+   * - DR9
+     - Commit selection as a 128-way round-robin followed by the token hand-off through a
+       128-to-1 mux needs 2.3 to 2.9 ns against the 2.353 ns clock. Splitting it over two
+       cycles halves one chain's rate.
+     - major
+     - A registered head-ready flag and a prefetched next head per chain, a 16-way strict
+       arbiter, and a separate pipelined arbiter for relaxed lines used when no head is
+       ready.
+     - t_dr9, make synth (not yet run)
+   * - DR10
+     - The last beat, buffer write, commit, buffer read, macro output and registered
+       WR_STASH take 5 cycles against 4, and every port conflict adds one.
+     - major
+     - Cut-through. A ready head that finds the commit queue empty commits on its last beat
+       and sends WR_STASH from the W staging register while the buffer is written in
+       parallel. W writes rank above merge copies.
+     - t_dr10 (not yet run)
+   * - DR11
+     - With the slot index equal to the tracker index, one-line writes at offset 32 touch two
+       partial lines each and use 4 slots, which leaves 64 usable trackers. 56 trackers at 93
+       cycles of residency carry 0.60 lines per cycle.
+     - major
+     - Slots are separate from trackers. A data slot is taken at a segment's first beat, an
+       old-data slot when OWN_D is sent and only while more than W_SLOT_RESERVE slots stay
+       free, and a read slot when RD_ONCE is sent. A head without an old-data slot requests
+       OWN and is written as WB with byte enables.
+     - t_dr11 (not yet run)
+   * - SR1
+     - A line answers a snoop with WB_PEND, posts and is released, and its same-line
+       successor sends OWN. The home accepts the OWN while the WB_PEND is still waiting on
+       the snoop response channel and grants it, then gives the line to the agent, so the
+       line has two owners.
+     - critical
+     - The home holds a request accepted while a snoop of the bridge is open on the same line
+       until the snoop's answer is handled, and the answer may pass the request.
+     - t_sr1, make model (not yet run)
+   * - SR2
+     - Commit selection uses a registered ready flag. A loss in cycle t clears the tracker's
+       ownership, but the flag still shows it ready in cycle t+1, so the line commits without
+       ownership.
+     - critical
+     - A tracker commits in a cycle only if its live ready signal is set and no snoop blocks
+       it in that cycle, except a starved line in its grant's cycle. A loss clears the ready
+       signal from the next cycle.
+     - t_sr2, make model (not yet run)
+   * - SR3
+     - Under continuous W traffic the buffer's write port always serves W segments and its
+       read port always serves commits, so merge copies and buffer reads for R wait without
+       end, and lines that need a merge and reads stall.
+     - major
+     - A merge copy or R buffer read that has waited AGE_LIMIT cycles takes the read port
+       ahead of commit reads, and an aged merge takes the write port ahead of W segments.
+     - t_sr3 (not yet run)
+   * - SR4
+     - With one starved request allowed in the whole bridge, an agent polling descriptors of
+       several streams starves lines in several chains, and they request one at a time, so
+       the polled traffic runs at one home latency per line.
+     - major
+     - One starved request per chain may be in flight, each with its own reserved
+       commit-queue entry.
+     - t_sr4 (not yet run)
+   * - SR5
+     - Under the first DR5 fix the last line of every burst requests ownership only after its
+       last beat, so it cannot hold ownership when that beat arrives and never cuts through.
+       The stash bound of 4 cycles is missed for every packet tail.
+     - major
+     - Every covered line requests OWN at once. A covered line with strobe holes upgrades
+       with OWN_D, which the home answers from memory without snooping.
+     - t_sr5 (not yet run)
+   * - SR6
+     - A poisoned line at the home receives a WB with byte enables and poison clear, and the
+       home clears the line's poison although most of its bytes are still the poisoned ones.
+     - critical
+     - The home keeps the stored poison on a WB without all 64 byte enables and with poison
+       clear. Only a write of all 64 bytes with poison clear clears it.
+     - t_sr6 (not yet run)
