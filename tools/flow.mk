@@ -1,0 +1,32 @@
+# recipes of the in-house tools, called by the top-level Makefile
+
+FLOW_TOOLS := gatesyn laypnr poppy eqcheck
+
+CHECK_FLOW_TOOLS = for tool in $(FLOW_TOOLS); do \
+	  command -v $$tool >/dev/null || { \
+	    echo "error: $$tool is not on PATH. It comes with the machine image and has no package." >&2; \
+	    exit 1; \
+	  }; \
+	done; \
+	gatesyn --version; laypnr -version; poppy --version; eqcheck --version
+
+# elaboration: no latch, loop, undriven or multiply driven net; $(1) holds parameters
+ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches \
+	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS)) \
+	$(addprefix -G ,$(1)) -f $(RTL_F)
+
+# synthesis and timing; the summary goes to stdout and the reports to $(BUILD)/synth
+SYNTH_OUT = $(BUILD)/synth
+SYNTH = mkdir -p $(SYNTH_OUT) && \
+	gatesyn tools/synth.tcl -top $(TOP) -f $(RTL_F) -sdc $(SDC) -reset $(RESET) \
+	  -out $(SYNTH_OUT) -threads $(NPROC) $(foreach p,$(DONT_USE),-dont_use '$(p)') \
+	  $(addprefix -lib ,$(CELL_LIBS) $(MACRO_LIBS)) > $(SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }; \
+	cat $(SYNTH_OUT)/summary.txt; \
+	grep -h 'FLOW-040' $(SYNTH_OUT)/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /'; \
+	if grep -q 'SDC-002' $(SYNTH_OUT)/synth.log; then \
+	  grep 'SDC-002' $(SYNTH_OUT)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
+	fi
+
+# unit testbenches in the simulator, for dv/run_tests.py --sim-cmd
+UNIT_SIM = poppy sim -f {files} --top {top} --seed {seed} +seed={seed}
