@@ -1,0 +1,89 @@
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+
+TOP := bnt_iocb
+RESET := i_rst_n
+RTL_F := rtl/bnt_iocb.f
+SIM_F := rtl/bnt_iocb_sim.f
+SDC := syn/bnt_iocb.sdc
+BUILD := build
+SMALL := NTRK=4 NCHAIN=2
+PYTHON ?= python3
+NPROC := $(shell nproc)
+
+# macros are cells in synthesis, and their models come from the simulation list alone
+MACROS := fakeregfile_128x64
+flist = $(if $(wildcard $(1)),$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(1)))
+MACRO_MODELS = $(filter-out $(call flist,$(RTL_F)),$(call flist,$(SIM_F)))
+
+# asap7 slow corner
+FLOW_HOME ?= /opt/orfs/flow
+LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# the platform has one register-file Liberty, which stands in for the slow corner
+MACRO_LIBS := $(LIB_DIR)/fakeregfile_128x64.lib
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+include tools/flow.mk
+
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt \
+	-f $(RTL_F) $(MACRO_MODELS)
+SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
+
+.PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
+	test test-sim elab elab-full elab-small model synth mutants mutants-ci check-tools clean
+
+lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
+
+lint-verilator:
+	$(VERILATOR_LINT)
+
+lint-verilator-small:
+	$(VERILATOR_LINT) $(addprefix -G,$(SMALL))
+
+lint-slang:
+	$(SLANG)
+
+lint-slang-small:
+	$(SLANG) $(addprefix -G ,$(SMALL))
+
+lint-format:
+	@status=0; \
+	for file in $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.svh); do \
+	  verible-verilog-format --verify $$file 2>/dev/null >/dev/null || { echo "$$file: not in Verible format"; status=1; }; \
+	done; \
+	exit $$status
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)
+
+test-sim:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --only 'unit/*' --sim-cmd '$(UNIT_SIM)'
+
+elab: elab-full elab-small
+
+elab-full:
+	$(call ELAB,)
+
+elab-small:
+	$(call ELAB,$(SMALL))
+
+model:
+	$(MAKE) -C dv/model
+
+synth:
+	$(SYNTH)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --update
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --enabled dv/mutants/enabled.txt
+
+check-tools:
+	@$(CHECK_FLOW_TOOLS)
+
+clean:
+	rm -rf $(BUILD)

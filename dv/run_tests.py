@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import fnmatch
+import json
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+from pathlib import Path
+
+SEEDS = (1, 2, 3)
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+             "--x-assign", "unique", "--x-initial", "unique"]
+RESULT_LINE = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+CASE_LINE = re.compile(r"^\s*(PASS|FAIL)(?:ED)?:?\s+([^\s:]+)", re.M)
+
+lock = threading.Lock()
+results = {}
+
+
+def run(cmd, log, timeout, cwd=None):
+    # own process group, so a time-out ends the whole tree
+    log.parent.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = proc.wait(timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            code = None
+    return code, log.read_text(errors="replace")
+
+
+def record(name, status, log, detail=""):
+    with lock:
+        results[name] = {"status": status, "log": str(log), "detail": detail}
+        line = f"PASS {name}" if status == "pass" else f"FAIL {name}: {status}"
+        if detail:
+            line += f" ({detail})"
+        print(line if status == "pass" else f"{line}, log {log}", flush=True)
+
+
+def verdict(code, text, passed):
+    if code is None:
+        return "timeout"
+    if code < 0:
+        return "crash"
+    return "pass" if code == 0 and passed(text) else "fail"
+
+
+def build_unit(name, files, args):
+    """Builds a unit testbench with Verilator and returns its binary, or None."""
+    build = args.build / "unit" / name
+    build.mkdir(parents=True, exist_ok=True)
+    log = args.build / "test" / f"unit_{name}_build.log"
+    quick = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] * args.quick_build
+    code, _ = run(VERILATOR + quick + ["-j", str(args.verilator_jobs), "-f", str(files),
+                                       "--top-module", f"tb_{name}", "--Mdir", str(build),
+                                       "-o", "sim"], log, args.build_timeout)
+    if code == 0 and (build / "sim").exists():
+        return build / "sim"
+    for seed in SEEDS:
+        record(f"unit/{name}/seed{seed}", "timeout" if code is None else "build", log,
+               "build failed")
+    return None
+
+
+def unit(name, args):
+    files = Path("dv/unit", name, "files.f")
+    sim = None if args.sim_cmd else build_unit(name, files, args)
+    if not (sim or args.sim_cmd):
+        return
+    for seed in SEEDS:
+        log = args.build / "test" / f"unit_{name}_seed{seed}.log"
+        if sim:
+            cmd = [str(sim), f"+seed={seed}", "+verilator+rand+reset+2"]
+        else:
+            cmd = args.sim_cmd.format(files=files, top=f"tb_{name}", seed=seed).split()
+        code, text = run(cmd, log, args.timeout)
+        status = verdict(code, text, lambda t: re.search(
+            rf"^TEST PASSED seed={seed}\s*$", t, re.M))
+        record(f"unit/{name}/seed{seed}", status, log)
+        if status != "pass" and args.first_fail:
+            return
+
+
+def refmodel(args):
+    log = args.build / "test" / "refmodel.log"
+    if not Path("dv/refmodel/Makefile").exists():
+        return record("refmodel", "missing", log, "no dv/refmodel/Makefile")
+    code, text = run(["make", "-C", "dv/refmodel", "test"], log, args.build_timeout)
+    counts = RESULT_LINE.findall(text)
+    record("refmodel", verdict(code, text, lambda t: not counts or counts[-1][1] == "0"), log)
+
+
+def regs_header(args):
+    log = args.build / "test" / "regs_header.log"
+    header = Path("sw/bnt_iocb_regs.h")
+    if not header.exists():
+        return record("regs_header", "missing", log, f"no {header}")
+    source = args.build / "test" / "regs_header.c"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_text(f'#include "{header.name}"\n')
+    code, text = run(["cc", "-std=c99", "-Wall", "-Wextra", "-Werror", "-fsyntax-only",
+                      "-I", str(header.parent), str(source)], log, 60)
+    record("regs_header", verdict(code, text, lambda t: True), log)
+
+
+def harness(args):
+    log = args.build / "test" / "tb.log"
+    if Path("dv/tb/Makefile").exists():
+        cmd = ["make", "-C", "dv/tb", "test"]
+    elif Path("dv/tb/tb.mk").exists():
+        cmd = ["make", "-f", "dv/tb/tb.mk", "test"]
+    else:
+        return record("tb", "missing", log, "no dv/tb/Makefile or dv/tb/tb.mk")
+    code, text = run(cmd, log, args.tb_timeout)
+    counts = RESULT_LINE.findall(text)
+    cases = CASE_LINE.findall(text)
+    if code is None or code < 0:
+        return record("tb", verdict(code, text, None), log)
+    if not counts:
+        return record("tb", "no-result", log, "no 'N passed, M failed' line")
+    passed, failed = map(int, counts[-1])
+    if cases and len(cases) != passed + failed:
+        record("tb", "fail", log, "per-test lines disagree with the closing line")
+    for word, case in cases:
+        record(f"tb/{case}", "pass" if word == "PASS" else "fail", log)
+    if not cases:
+        for index in range(passed + failed):
+            record(f"tb/{index + 1}", "pass" if index < passed else "fail", log,
+                   "" if index < passed else "harness names no failing test")
+    if code != 0 and failed == 0:
+        record("tb", "fail", log, f"exit code {code} with no failed test")
+
+
+def known_issues(path):
+    issues = []
+    if path and path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                issues.append((words[0], words[1].strip() if len(words) > 1 else ""))
+    return issues
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the project's tests and closes "
+                                     "with 'N passed, M failed'.")
+    parser.add_argument("--only", action="append", default=[],
+                        help="groups to run: unit/NAME, refmodel, regs_header, tb (globs)")
+    parser.add_argument("--build", type=Path, default=Path("build"))
+    parser.add_argument("--known", type=Path, default=Path("dv/known_issues.txt"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--verilator-jobs", type=int, default=0)
+    parser.add_argument("--timeout", type=int, default=300, help="seconds for one run")
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--tb-timeout", type=int, default=3600)
+    parser.add_argument("--first-fail", action="store_true",
+                        help="stop a unit's seeds at its first failure")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="compile the unit models without optimization")
+    parser.add_argument("--sim-cmd", help="one command that compiles and runs a unit "
+                        "testbench, with {files}, {top} and {seed}")
+    parser.add_argument("--json", type=Path, help="write the results here")
+    args = parser.parse_args()
+
+    groups = {f"unit/{p.parent.name}": (unit, p.parent.name)
+              for p in sorted(Path("dv/unit").glob("*/files.f"))}
+    if not args.sim_cmd:
+        groups.update({"refmodel": (refmodel,), "regs_header": (regs_header,),
+                       "tb": (harness,)})
+    chosen = [g for g in groups if not args.only or any(fnmatch.fnmatch(g, p) for p in args.only)]
+    if not chosen:
+        print(f"error: no test group matches {args.only}", file=sys.stderr)
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        jobs = [pool.submit(groups[g][0], *groups[g][1:], args) for g in chosen]
+        for job in jobs:
+            job.result()
+
+    issues = known_issues(args.known)
+    def reason(name):
+        return next((why for pattern, why in issues if fnmatch.fnmatch(name, pattern)), None)
+
+    passed = [n for n, r in results.items() if r["status"] == "pass"]
+    failed = [n for n, r in results.items() if r["status"] != "pass" and reason(n) is None]
+    known = [n for n, r in results.items() if r["status"] != "pass" and reason(n) is not None]
+    for name in sorted(known):
+        print(f"known issue, still failing: {name} ({reason(name)})")
+    for name in sorted(n for n in passed if reason(n) is not None):
+        print(f"known issue now passes, take it off the list: {name}")
+    for name in sorted(failed):
+        print(f"failed: {name}: {results[name]['status']}, log {results[name]['log']}")
+    if args.json:
+        args.json.parent.mkdir(parents=True, exist_ok=True)
+        args.json.write_text(json.dumps(results, indent=1, sort_keys=True))
+    if known:
+        print(f"{len(known)} known failures, listed in {args.known}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
