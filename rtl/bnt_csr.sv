@@ -65,6 +65,8 @@ module bnt_csr
   dec_t                dec;
   logic [        11:0] word_addr;
   logic                pready_r;
+  logic [        31:0] cnt_lo_sel;
+  logic [        31:0] cnt_hi_sel;
   logic                setup;
   logic                access;
   logic                wr;
@@ -135,6 +137,20 @@ module bnt_csr
     dec.ro = dec.id || dec.param0 || dec.param1 || dec.cnt;
   end
 
+  // counter selects, only over counters that exist
+  always_comb begin
+    cnt_lo_sel = '0;
+    cnt_hi_sel = '0;
+    for (int k = 0; k < NUM_CNT; k++) begin
+      if (dec.cnt_idx == CNT_W'(k)) begin
+        cnt_lo_sel = cnt_lo_r[k];
+      end
+      if (hold_idx_r == CNT_W'(k)) begin
+        cnt_hi_sel = cnt_hi_r[k];
+      end
+    end
+  end
+
   // read mux
   always_comb begin
     rdata = '0;
@@ -170,7 +186,7 @@ module bnt_csr
       endcase
     end
     if (dec.cnt) begin
-      rdata = dec.cnt_hi ? cnt_hold_r : cnt_lo_r[dec.cnt_idx];
+      rdata = dec.cnt_hi ? cnt_hold_r : cnt_lo_sel;
     end
   end
 
@@ -313,7 +329,7 @@ module bnt_csr
     if (!i_rst_n || cnt_clr) begin
       cnt_hold_r <= '0;
     end else if (hold_load_r) begin
-      cnt_hold_r <= cnt_hi_r[hold_idx_r];
+      cnt_hold_r <= cnt_hi_sel;
     end
   end
 
