@@ -1,0 +1,127 @@
+module bnt_ram_1r1w
+  import bnt_pkg::*;
+#(
+    parameter int DEPTH = NUM_SLOT,
+    localparam int AW = $clog2(DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // write
+    input logic              i_wen,
+    input logic [    AW-1:0] i_waddr,
+    input logic [STRB_W-1:0] i_wbe,
+    input logic [DATA_W-1:0] i_wdata,
+    input logic              i_wmask_en,
+    input logic [STRB_W-1:0] i_wmask,
+
+    // read
+    input  logic              i_ren,
+    input  logic [    AW-1:0] i_raddr,
+    input  logic [    AW-1:0] i_rmask_addr,
+    output logic [DATA_W-1:0] o_rdata,
+    output logic [STRB_W-1:0] o_rmask
+);
+
+  localparam int MACRO_WORDS = 128;
+  localparam int MACRO_BITS = 64;
+  localparam int MACRO_AW = 7;
+  localparam int NUM_DATA_MACRO = DATA_W / MACRO_BITS;
+  localparam int BYTE_BITS = 8;
+
+  if (DEPTH > MACRO_WORDS || AW > MACRO_AW || STRB_W != MACRO_BITS) begin : g_size_check
+    $error("bnt_ram_1r1w: geometry does not fit fakeregfile_128x64");
+  end
+
+  logic [MACRO_AW-1:0] waddr;
+  logic [MACRO_AW-1:0] raddr;
+  logic [MACRO_AW-1:0] rmask_addr;
+  logic [  DATA_W-1:0] wbits;
+  logic [  DATA_W-1:0] macro_rdata;
+  logic [  STRB_W-1:0] macro_rmask;
+
+  assign waddr = MACRO_AW'(i_waddr);
+  assign raddr = MACRO_AW'(i_raddr);
+  assign rmask_addr = MACRO_AW'(i_rmask_addr);
+
+  // byte enables to bit mask
+  always_comb begin
+    for (int b = 0; b < DATA_W; b++) begin
+      wbits[b] = i_wbe[b/BYTE_BITS];
+    end
+  end
+
+  // line data
+  for (genvar m = 0; m < NUM_DATA_MACRO; m++) begin : g_data
+    fakeregfile_128x64 u_macro (
+        .rclk     (i_clk),
+        .wclk     (i_clk),
+        .ren_in   (i_ren),
+        .wen_in   (i_wen),
+        .raddr_in (raddr),
+        .waddr_in (waddr),
+        .wdata_in (i_wdata[m*MACRO_BITS+:MACRO_BITS]),
+        .wmask_in (wbits[m*MACRO_BITS+:MACRO_BITS]),
+        .rdata_out(macro_rdata[m*MACRO_BITS+:MACRO_BITS])
+    );
+  end
+
+  // byte masks
+  fakeregfile_128x64 u_mask_macro (
+      .rclk     (i_clk),
+      .wclk     (i_clk),
+      .ren_in   (i_ren),
+      .wen_in   (i_wen && i_wmask_en),
+      .raddr_in (rmask_addr),
+      .waddr_in (waddr),
+      .wdata_in (i_wmask),
+      .wmask_in ({MACRO_BITS{1'b1}}),
+      .rdata_out(macro_rmask)
+  );
+
+  // same-cycle write forwarding
+  // The macro's behaviour on a read and write of one word in one edge is not
+  // characterized, so the written bytes are taken from a register instead.
+  logic              data_hit_r;
+  logic              mask_hit_r;
+  logic [STRB_W-1:0] fwd_be_r;
+  logic [DATA_W-1:0] fwd_data_r;
+  logic [STRB_W-1:0] fwd_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_hit_r <= 1'b0;
+      mask_hit_r <= 1'b0;
+    end else begin
+      data_hit_r <= i_ren && i_wen && (i_waddr == i_raddr);
+      mask_hit_r <= i_ren && i_wen && i_wmask_en && (i_waddr == i_rmask_addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wen) begin
+      fwd_be_r   <= i_wbe;
+      fwd_data_r <= i_wdata;
+      fwd_mask_r <= i_wmask;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < STRB_W; b++) begin
+      o_rdata[b*BYTE_BITS+:BYTE_BITS] = (data_hit_r && fwd_be_r[b]) ?
+          fwd_data_r[b*BYTE_BITS+:BYTE_BITS] : macro_rdata[b*BYTE_BITS+:BYTE_BITS];
+    end
+  end
+
+  assign o_rmask = mask_hit_r ? fwd_mask_r : macro_rmask;
+
+  a_waddr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wen |-> !$isunknown(i_waddr));
+  a_raddr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ren |-> !$isunknown(
+      {i_raddr, i_rmask_addr}
+  ));
+  a_waddr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wen |-> 32'(i_waddr) < DEPTH);
+
+endmodule
