@@ -1,63 +1,676 @@
 module bnt_buf
   import bnt_pkg::*;
 #(
-  parameter int NTRK = NUM_TRK,
-  parameter int NSLOT = NUM_SLOT,
-  localparam int TW = $clog2(NTRK)
+    parameter int NTRK = NUM_TRK,
+    parameter int NSLOT = NUM_SLOT,
+    localparam int TW = $clog2(NTRK)
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // tracker state, for merges
-  input  trk_t                i_trk [NTRK],
-  input  logic                i_loss_valid,
-  input  logic [TW-1:0]       i_loss_idx,
-  output logic                o_merge_valid,
-  output logic [TW-1:0]       o_merge_idx,
+    // tracker state, for merges
+    input  trk_t          i_trk        [NTRK],
+    input  logic          i_loss_valid,
+    input  logic [TW-1:0] i_loss_idx,
+    output logic          o_merge_valid,
+    output logic [TW-1:0] o_merge_idx,
 
-  // slot pool
-  output logic                o_wslot_vld,
-  output logic [SLOT_W-1:0]   o_wslot_idx,
-  input  logic                i_wslot_take,
-  output logic                o_oslot_vld,
-  output logic [SLOT_W-1:0]   o_oslot_idx,
-  input  logic                i_oslot_take,
-  output logic                o_rslot_vld,
-  output logic [SLOT_W-1:0]   o_rslot_idx,
-  input  logic                i_rslot_take,
-  input  logic                i_rel_valid,
-  input  logic [SLOT_W-1:0]   i_rel_data_slot,
-  input  logic                i_rel_old_vld,
-  input  logic [SLOT_W-1:0]   i_rel_old_slot,
-  input  logic                i_rfree_valid,
-  input  logic [SLOT_W-1:0]   i_rfree_slot,
+    // slot pool
+    output logic              o_wslot_vld,
+    output logic [SLOT_W-1:0] o_wslot_idx,
+    input  logic              i_wslot_take,
+    output logic              o_oslot_vld,
+    output logic [SLOT_W-1:0] o_oslot_idx,
+    input  logic              i_oslot_take,
+    output logic              o_rslot_vld,
+    output logic [SLOT_W-1:0] o_rslot_idx,
+    input  logic              i_rslot_take,
+    input  logic              i_rel_valid,
+    input  logic [SLOT_W-1:0] i_rel_data_slot,
+    input  logic              i_rel_old_vld,
+    input  logic [SLOT_W-1:0] i_rel_old_slot,
+    input  logic              i_rfree_valid,
+    input  logic [SLOT_W-1:0] i_rfree_slot,
 
-  // write port: inbound data
-  input  logic                i_ind_valid,
-  input  logic [SLOT_W-1:0]   i_ind_slot,
-  input  logic [DATA_W-1:0]   i_ind_data,
-  input  logic                i_ind_poison,
+    // write port: inbound data
+    input logic              i_ind_valid,
+    input logic [SLOT_W-1:0] i_ind_slot,
+    input logic [DATA_W-1:0] i_ind_data,
+    input logic              i_ind_poison,
 
-  // write port: w segments
-  input  logic                i_wseg_valid,
-  output logic                o_wseg_ready,
-  input  logic [SLOT_W-1:0]   i_wseg_slot,
-  input  logic [STRB_W-1:0]   i_wseg_mask,
-  input  logic                i_wseg_poison,
-  input  logic [DATA_W-1:0]   i_wseg_data,
+    // write port: w segments
+    input  logic              i_wseg_valid,
+    output logic              o_wseg_ready,
+    input  logic [SLOT_W-1:0] i_wseg_slot,
+    input  logic [STRB_W-1:0] i_wseg_mask,
+    input  logic              i_wseg_poison,
+    input  logic [DATA_W-1:0] i_wseg_data,
+
+    // read port
+    input  logic              i_sbuf_req,
+    input  logic [SLOT_W-1:0] i_sbuf_slot,
+    input  logic              i_cbuf_req,
+    input  logic [SLOT_W-1:0] i_cbuf_slot,
+    output logic              o_cbuf_gnt,
+    input  logic              i_rbuf_req,
+    input  logic [SLOT_W-1:0] i_rbuf_slot,
+    output logic              o_rbuf_gnt,
+    output logic [DATA_W-1:0] o_rdata,
+    output logic [STRB_W-1:0] o_rmask,
+    output logic              o_rpoison
+);
+
+  localparam int CNT_W = $clog2(NSLOT + 1);
+  localparam int RCNT_W = $clog2(NUM_RD + 1);
+  localparam int AGE_W = $clog2(AGE_LIMIT + 1);
+  localparam logic [CNT_W-1:0] NSLOT_CNT = CNT_W'(NSLOT);
+  localparam logic [RCNT_W-1:0] RD_MAX = RCNT_W'(NUM_RD);
+  localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
+
+  // Old-data and read offers hold their slot only above this count, which
+  // covers both being taken in one cycle and returns them before W needs them.
+  localparam logic [CNT_W-1:0] OFFER_MIN = CNT_W'(W_SLOT_RESERVE + 2);
+
+  if (NSLOT > (1 << SLOT_W) || W_SLOT_RESERVE < 3 || NSLOT <= W_SLOT_RESERVE + 2)
+  begin : g_param_check
+    $error("bnt_buf: slot count and reserve do not fit");
+  end
+
+  // bits at and above the lowest set bit
+  function automatic logic [NSLOT-1:0] fill_up(input logic [NSLOT-1:0] vec);
+    logic [NSLOT-1:0] acc;
+    acc = vec;
+    for (int s = 1; s < NSLOT; s = s * 2) begin
+      acc = acc | (acc << s);
+    end
+    return acc;
+  endfunction
+
+  // bits at and below the highest set bit
+  function automatic logic [NSLOT-1:0] fill_down(input logic [NSLOT-1:0] vec);
+    logic [NSLOT-1:0] acc;
+    acc = vec;
+    for (int s = 1; s < NSLOT; s = s * 2) begin
+      acc = acc | (acc >> s);
+    end
+    return acc;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] encode(input logic [NSLOT-1:0] onehot);
+    logic [SLOT_W-1:0] idx;
+    idx = '0;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (onehot[s]) begin
+        idx = idx | SLOT_W'(s);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [NSLOT-1:0] decode(input logic [SLOT_W-1:0] idx);
+    logic [NSLOT-1:0] vec;
+    vec = '0;
+    for (int s = 0; s < NSLOT; s++) begin
+      vec[s] = (idx == SLOT_W'(s));
+    end
+    return vec;
+  endfunction
+
+  // slot pool state
+  logic [ NSLOT-1:0] free_r;
+  logic [ CNT_W-1:0] free_cnt_r;
+  logic [RCNT_W-1:0] rd_held_r;
+  logic              data_offer_vld_r;
+  logic [SLOT_W-1:0] data_offer_idx_r;
+  logic              old_offer_vld_r;
+  logic [SLOT_W-1:0] old_offer_idx_r;
+  logic              read_offer_vld_r;
+  logic [SLOT_W-1:0] read_offer_idx_r;
+
+  logic              above_min;
+  logic [ NSLOT-1:0] pick_low;
+  logic [ NSLOT-1:0] pick_second;
+  logic [ NSLOT-1:0] pick_high;
+  logic              any_free;
+  logic              data_offer_load;
+  logic              old_offer_load;
+  logic              read_offer_load;
+  logic              old_offer_return;
+  logic              read_offer_return;
+  logic [ NSLOT-1:0] free_set;
+  logic [ NSLOT-1:0] free_clr;
+  logic [       1:0] take_cnt;
+  logic [       1:0] free_cnt_add;
+
+  // slot picks from the registered free vector
+  assign any_free = |free_r;
+  assign pick_low = free_r & ~(fill_up(free_r) << 1);
+  assign pick_second = (free_r & ~pick_low) & ~(fill_up(free_r & ~pick_low) << 1);
+  assign pick_high = free_r & ~(fill_down(free_r) >> 1);
+  assign above_min = (free_cnt_r > OFFER_MIN);
+
+  // offers
+  assign o_wslot_vld = data_offer_vld_r;
+  assign o_wslot_idx = data_offer_idx_r;
+  assign o_oslot_vld = old_offer_vld_r && above_min;
+  assign o_oslot_idx = old_offer_idx_r;
+  assign o_rslot_vld = read_offer_vld_r && above_min && (rd_held_r < RD_MAX);
+  assign o_rslot_idx = read_offer_idx_r;
+
+  // refills and returns
+  assign data_offer_load = (!data_offer_vld_r || i_wslot_take) && any_free;
+  assign old_offer_load = (!old_offer_vld_r || i_oslot_take) && above_min;
+  assign read_offer_load = (!read_offer_vld_r || i_rslot_take) && above_min;
+  assign old_offer_return = old_offer_vld_r && !above_min;
+  assign read_offer_return = read_offer_vld_r && !above_min;
+
+  assign free_clr = (data_offer_load ? pick_low : '0) | (old_offer_load ? pick_second : '0) |
+      (read_offer_load ? pick_high : '0);
+
+  always_comb begin
+    free_set = '0;
+    if (i_rel_valid) begin
+      free_set = free_set | decode(i_rel_data_slot);
+    end
+    if (i_rel_valid && i_rel_old_vld) begin
+      free_set = free_set | decode(i_rel_old_slot);
+    end
+    if (i_rfree_valid) begin
+      free_set = free_set | decode(i_rfree_slot);
+    end
+    if (old_offer_return) begin
+      free_set = free_set | decode(old_offer_idx_r);
+    end
+    if (read_offer_return) begin
+      free_set = free_set | decode(read_offer_idx_r);
+    end
+  end
+
+  assign take_cnt = 2'(i_wslot_take) + 2'(i_oslot_take) + 2'(i_rslot_take);
+  assign free_cnt_add = 2'(i_rel_valid) + 2'(i_rel_valid && i_rel_old_vld) + 2'(i_rfree_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r           <= '1;
+      free_cnt_r       <= NSLOT_CNT;
+      rd_held_r        <= '0;
+      data_offer_vld_r <= 1'b0;
+      old_offer_vld_r  <= 1'b0;
+      read_offer_vld_r <= 1'b0;
+    end else begin
+      free_r     <= (free_r & ~free_clr) | free_set;
+      free_cnt_r <= free_cnt_r + CNT_W'(free_cnt_add) - CNT_W'(take_cnt);
+      rd_held_r  <= rd_held_r + RCNT_W'(i_rslot_take) - RCNT_W'(i_rfree_valid);
+
+      if (data_offer_load) begin
+        data_offer_vld_r <= 1'b1;
+      end else if (i_wslot_take) begin
+        data_offer_vld_r <= 1'b0;
+      end
+
+      if (old_offer_load) begin
+        old_offer_vld_r <= 1'b1;
+      end else if (i_oslot_take || old_offer_return) begin
+        old_offer_vld_r <= 1'b0;
+      end
+
+      if (read_offer_load) begin
+        read_offer_vld_r <= 1'b1;
+      end else if (i_rslot_take || read_offer_return) begin
+        read_offer_vld_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_offer_load) begin
+      data_offer_idx_r <= encode(pick_low);
+    end
+    if (old_offer_load) begin
+      old_offer_idx_r <= encode(pick_second);
+    end
+    if (read_offer_load) begin
+      read_offer_idx_r <= encode(pick_high);
+    end
+  end
+
+  // merge candidates
+  logic [  NTRK-1:0] merge_rdy;
+  logic [  NTRK-1:0] cand_r;
+  logic [  NTRK-1:0] cand_nxt;
+  logic [  NTRK-1:0] cand_gnt;
+  logic              cand_vld;
+  logic [    TW-1:0] cand_idx;
+
+  // merge read stage
+  logic              s1_vld_r;
+  logic [    TW-1:0] s1_idx_r;
+  logic [ AGE_W-1:0] s1_age_r;
+  logic [SLOT_W-1:0] s1_old_slot;
+  logic [SLOT_W-1:0] s1_data_slot;
+  logic              s1_ok;
+  logic              s1_aged;
+  logic              s1_load;
+  logic              s1_rd_req;
+
+  // merge write stage
+  logic              s2_vld_r;
+  logic              s2_held_r;
+  logic [    TW-1:0] s2_idx_r;
+  logic [SLOT_W-1:0] s2_slot_r;
+  logic [ AGE_W-1:0] s2_age_r;
+  logic              s2_poison_r;
+  logic [DATA_W-1:0] s2_data_r;
+  logic [STRB_W-1:0] s2_mask_r;
+  logic              s2_ok;
+  logic              s2_aged;
 
   // read port
-  input  logic                i_sbuf_req,
-  input  logic [SLOT_W-1:0]   i_sbuf_slot,
-  input  logic                i_cbuf_req,
-  input  logic [SLOT_W-1:0]   i_cbuf_slot,
-  output logic                o_cbuf_gnt,
-  input  logic                i_rbuf_req,
-  input  logic [SLOT_W-1:0]   i_rbuf_slot,
-  output logic                o_rbuf_gnt,
-  output logic [DATA_W-1:0]   o_rdata,
-  output logic [STRB_W-1:0]   o_rmask,
-  output logic                o_rpoison
-);
+  logic              r_aged;
+  logic [ AGE_W-1:0] r_age_r;
+  logic              aged_pick_r;
+  logic              gnt_snp;
+  logic              gnt_cq;
+  logic              gnt_r;
+  logic              gnt_merge;
+  logic              rd_en;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [SLOT_W-1:0] rd_mask_slot;
+  logic              rpoison_r;
+
+  // write port
+  logic              wseg_wr;
+  logic              merge_wr;
+  logic              wr_en;
+  logic [SLOT_W-1:0] wr_slot;
+  logic [STRB_W-1:0] wr_be;
+  logic [DATA_W-1:0] wr_data;
+  logic              wr_mask_en;
+  logic [STRB_W-1:0] wr_mask;
+  logic [DATA_W-1:0] merge_data;
+  logic [STRB_W-1:0] merge_be;
+  logic              merge_poison;
+
+  // ram
+  logic [DATA_W-1:0] ram_rdata;
+  logic [STRB_W-1:0] ram_rmask;
+
+  // per-slot poison, from writes and from merged old data
+  logic [ NSLOT-1:0] poison_r;
+  logic [ NSLOT-1:0] old_poison_r;
+
+  // candidate vector, one cycle behind live state
+  always_comb begin
+    for (int t = 0; t < NTRK; t++) begin
+      merge_rdy[t] = i_trk[t].act && (i_trk[t].own == OWN_HELD) && i_trk[t].need_d &&
+          i_trk[t].old_here && i_trk[t].data_done && !i_trk[t].merged && !i_trk[t].committed;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NTRK; t++) begin
+      cand_nxt[t] = merge_rdy[t] && !(i_loss_valid && (i_loss_idx == TW'(t))) &&
+          !(s1_vld_r && (s1_idx_r == TW'(t))) && !(s2_vld_r && (s2_idx_r == TW'(t))) &&
+          !(s1_load && cand_gnt[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_r <= '0;
+    end else begin
+      cand_r <= cand_nxt;
+    end
+  end
+
+  bnt_rr_arb #(
+      .N(NTRK)
+  ) u_merge_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (cand_r),
+      .i_advance  (s1_load),
+      .o_gnt      (cand_gnt),
+      .o_gnt_valid(cand_vld),
+      .o_gnt_idx  (cand_idx)
+  );
+
+  // merge read stage
+  assign s1_old_slot = i_trk[s1_idx_r].old_slot;
+  assign s1_data_slot = i_trk[s1_idx_r].data_slot;
+  assign s1_ok = merge_rdy[s1_idx_r] && !(i_loss_valid && (i_loss_idx == s1_idx_r));
+  assign s1_aged = (s1_age_r == AGE_MAX);
+  assign s1_rd_req = s1_vld_r && s1_ok && !s2_vld_r;
+  assign s1_load = cand_vld && (!s1_vld_r || !s1_ok || gnt_merge);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_vld_r <= 1'b0;
+      s1_idx_r <= '0;
+      s1_age_r <= '0;
+    end else if (s1_load) begin
+      s1_vld_r <= 1'b1;
+      s1_idx_r <= cand_idx;
+      s1_age_r <= '0;
+    end else if (!s1_ok || gnt_merge) begin
+      s1_vld_r <= 1'b0;
+    end else if (s1_vld_r && !s1_aged) begin
+      s1_age_r <= s1_age_r + 1'b1;
+    end
+  end
+
+  // merge write stage
+  // The old data is written straight from the ram output when the port is
+  // free, and is held in s2_data_r otherwise.
+  assign s2_ok = merge_rdy[s2_idx_r] && !(i_loss_valid && (i_loss_idx == s2_idx_r));
+  assign s2_aged = (s2_age_r == AGE_MAX);
+  assign merge_data = s2_held_r ? s2_data_r : ram_rdata;
+  assign merge_be = ~(s2_held_r ? s2_mask_r : ram_rmask);
+  assign merge_poison = s2_held_r ? s2_poison_r : rpoison_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_vld_r  <= 1'b0;
+      s2_held_r <= 1'b0;
+      s2_idx_r  <= '0;
+      s2_slot_r <= '0;
+      s2_age_r  <= '0;
+    end else if (gnt_merge) begin
+      s2_vld_r  <= 1'b1;
+      s2_held_r <= 1'b0;
+      s2_idx_r  <= s1_idx_r;
+      s2_slot_r <= s1_data_slot;
+      s2_age_r  <= s1_aged ? s1_age_r : s1_age_r + 1'b1;
+    end else if (merge_wr || !s2_ok) begin
+      s2_vld_r  <= 1'b0;
+      s2_held_r <= 1'b0;
+    end else if (s2_vld_r) begin
+      s2_held_r <= 1'b1;
+      if (!s2_aged) begin
+        s2_age_r <= s2_age_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_vld_r && !s2_held_r) begin
+      s2_data_r   <= ram_rdata;
+      s2_mask_r   <= ram_rmask;
+      s2_poison_r <= rpoison_r;
+    end
+  end
+
+  assign o_merge_valid = merge_wr;
+  assign o_merge_idx = s2_idx_r;
+
+  // read port arbitration
+  assign r_aged = i_rbuf_req && (r_age_r == AGE_MAX);
+
+  always_comb begin
+    gnt_snp   = 1'b0;
+    gnt_cq    = 1'b0;
+    gnt_r     = 1'b0;
+    gnt_merge = 1'b0;
+    if (i_sbuf_req) begin
+      gnt_snp = 1'b1;
+    end else if (s1_rd_req && s1_aged && r_aged) begin
+      gnt_merge = !aged_pick_r;
+      gnt_r     = aged_pick_r;
+    end else if (s1_rd_req && s1_aged) begin
+      gnt_merge = 1'b1;
+    end else if (r_aged) begin
+      gnt_r = 1'b1;
+    end else if (i_cbuf_req) begin
+      gnt_cq = 1'b1;
+    end else if (i_rbuf_req) begin
+      gnt_r = 1'b1;
+    end else if (s1_rd_req) begin
+      gnt_merge = 1'b1;
+    end
+  end
+
+  assign o_cbuf_gnt = gnt_cq;
+  assign o_rbuf_gnt = gnt_r;
+  assign rd_en = gnt_snp || gnt_cq || gnt_r || gnt_merge;
+
+  always_comb begin
+    rd_slot = i_sbuf_slot;
+    if (gnt_cq) begin
+      rd_slot = i_cbuf_slot;
+    end else if (gnt_r) begin
+      rd_slot = i_rbuf_slot;
+    end else if (gnt_merge) begin
+      rd_slot = s1_old_slot;
+    end
+  end
+
+  // a merge reads the old data and the data slot's byte mask together
+  assign rd_mask_slot = gnt_merge ? s1_data_slot : rd_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_age_r     <= '0;
+      aged_pick_r <= 1'b0;
+    end else begin
+      if (!i_rbuf_req || gnt_r) begin
+        r_age_r <= '0;
+      end else if (r_age_r != AGE_MAX) begin
+        r_age_r <= r_age_r + 1'b1;
+      end
+      if (!i_sbuf_req && s1_rd_req && s1_aged && r_aged) begin
+        aged_pick_r <= !aged_pick_r;
+      end
+    end
+  end
+
+  // write port arbitration
+  assign o_wseg_ready = !i_ind_valid && !(s2_vld_r && s2_aged);
+  assign wseg_wr = i_wseg_valid && o_wseg_ready;
+  assign merge_wr = s2_vld_r && s2_ok && !i_ind_valid && (s2_aged || !i_wseg_valid);
+  assign wr_en = i_ind_valid || wseg_wr || merge_wr;
+
+  always_comb begin
+    wr_slot    = i_wseg_slot;
+    wr_be      = '1;
+    wr_data    = i_wseg_data;
+    wr_mask_en = 1'b1;
+    wr_mask    = i_wseg_mask;
+    if (i_ind_valid) begin
+      wr_slot = i_ind_slot;
+      wr_data = i_ind_data;
+      wr_mask = '1;
+    end else if (merge_wr) begin
+      wr_slot    = s2_slot_r;
+      wr_be      = merge_be;
+      wr_data    = merge_data;
+      wr_mask_en = 1'b0;
+    end
+  end
+
+  bnt_ram_1r1w #(
+      .DEPTH(NSLOT)
+  ) u_ram (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wen       (wr_en),
+      .i_waddr     (wr_slot),
+      .i_wbe       (wr_be),
+      .i_wdata     (wr_data),
+      .i_wmask_en  (wr_mask_en),
+      .i_wmask     (wr_mask),
+      .i_ren       (rd_en),
+      .i_raddr     (rd_slot),
+      .i_rmask_addr(rd_mask_slot),
+      .o_rdata     (ram_rdata),
+      .o_rmask     (ram_rmask)
+  );
+
+  // poison bits
+  logic [NSLOT-1:0] take_vec;
+
+  always_comb begin
+    take_vec = '0;
+    if (i_wslot_take) begin
+      take_vec = take_vec | decode(data_offer_idx_r);
+    end
+    if (i_oslot_take) begin
+      take_vec = take_vec | decode(old_offer_idx_r);
+    end
+    if (i_rslot_take) begin
+      take_vec = take_vec | decode(read_offer_idx_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poison_r <= '0;
+      old_poison_r <= '0;
+    end else begin
+      for (int s = 0; s < NSLOT; s++) begin
+        if (take_vec[s]) begin
+          poison_r[s] <= 1'b0;
+          old_poison_r[s] <= 1'b0;
+        end else if (wr_en && (wr_slot == SLOT_W'(s))) begin
+          if (merge_wr) begin
+            old_poison_r[s] <= merge_poison;
+          end else begin
+            poison_r[s] <= i_ind_valid ? i_ind_poison : i_wseg_poison;
+          end
+        end
+      end
+    end
+  end
+
+  // read poison, with the same-cycle write applied
+  logic rd_poison;
+  logic rd_old_poison;
+
+  always_comb begin
+    rd_poison = poison_r[rd_slot];
+    rd_old_poison = old_poison_r[rd_slot];
+    if (wr_en && (wr_slot == rd_slot)) begin
+      if (merge_wr) begin
+        rd_old_poison = merge_poison;
+      end else begin
+        rd_poison = i_ind_valid ? i_ind_poison : i_wseg_poison;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_en) begin
+      rpoison_r <= rd_poison || rd_old_poison;
+    end
+  end
+
+  assign o_rdata   = ram_rdata;
+  assign o_rmask   = ram_rmask;
+  assign o_rpoison = rpoison_r;
+
+  // unused tracker fields
+  logic unused_trk;
+  always_comb begin
+    unused_trk = 1'b0;
+    for (int t = 0; t < NTRK; t++) begin
+      unused_trk = unused_trk ^ (^{i_trk[t].laddr, i_trk[t].chain, i_trk[t].burst,
+          i_trk[t].relaxed, i_trk[t].stash, i_trk[t].core, i_trk[t].covered, i_trk[t].last,
+          i_trk[t].tail, i_trk[t].wait_pred, i_trk[t].upg, i_trk[t].old_vld, i_trk[t].full,
+          i_trk[t].be_only, i_trk[t].wpoison, i_trk[t].opoison, i_trk[t].losses,
+          i_trk[t].starved, i_trk[t].rereq_wait, i_trk[t].posted, i_trk[t].unlinked,
+          i_trk[t].pinned});
+    end
+  end
+
+  // slot pool invariants
+  logic [NSLOT-1:0] offered;
+
+  always_comb begin
+    offered = '0;
+    if (data_offer_vld_r) begin
+      offered = offered | decode(data_offer_idx_r);
+    end
+    if (old_offer_vld_r) begin
+      offered = offered | decode(old_offer_idx_r);
+    end
+    if (read_offer_vld_r) begin
+      offered = offered | decode(read_offer_idx_r);
+    end
+  end
+
+  a_wtake_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wslot_take |-> o_wslot_vld);
+  a_otake_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_oslot_take |-> o_oslot_vld);
+  a_rtake_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rslot_take |-> o_rslot_vld);
+
+  a_offers_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (offered & free_r) == '0);
+  a_offers_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      offered
+  ) == (32'(data_offer_vld_r) + 32'(old_offer_vld_r) + 32'(read_offer_vld_r)));
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_cnt_r) == $countones(
+      free_r
+  ) + $countones(
+      offered
+  ));
+
+  a_rel_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rel_valid |-> !free_r[i_rel_data_slot] && !offered[i_rel_data_slot]);
+  a_rel_old_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rel_valid && i_rel_old_vld |-> !free_r[i_rel_old_slot] && !offered[i_rel_old_slot]);
+  a_rfree_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rfree_valid |-> !free_r[i_rfree_slot] && !offered[i_rfree_slot] && rd_held_r != '0);
+  a_frees_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      free_set
+  ) == (32'(i_rel_valid) + 32'(i_rel_valid && i_rel_old_vld) + 32'(i_rfree_valid) +
+        32'(old_offer_return) + 32'(read_offer_return)));
+
+  a_read_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_held_r <= RD_MAX);
+  a_oslot_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_oslot_take |-> free_cnt_r > CNT_W'(W_SLOT_RESERVE + 1));
+  a_rslot_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rslot_take |-> free_cnt_r > CNT_W'(W_SLOT_RESERVE + 1));
+
+  // port arbitration
+  a_read_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {gnt_snp, gnt_cq, gnt_r, gnt_merge}
+  ));
+  a_snoop_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sbuf_req |-> gnt_snp);
+  a_write_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_ind_valid, wseg_wr, merge_wr}
+  ));
+  a_wseg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wseg_valid && !o_wseg_ready |=> i_wseg_valid && $stable(
+      i_wseg_slot
+  ));
+  a_rbuf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rbuf_req && !o_rbuf_gnt |=> i_rbuf_req && $stable(
+      i_rbuf_slot
+  ));
+
+  // merges
+  a_merge_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_merge_valid |-> merge_rdy[o_merge_idx]);
+  a_merge_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_merge_valid |-> !(i_loss_valid && i_loss_idx == o_merge_idx));
+  a_merge_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_vld_r && s2_vld_r |-> s1_idx_r != s2_idx_r);
 
 endmodule
