@@ -78,7 +78,7 @@ module bnt_fifo #(
   // output held until taken
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_out_valid && !i_out_ready |=> o_out_valid && $stable(
+    i_rst_n && o_out_valid && !i_out_ready |=> o_out_valid && $stable(
       o_out_data
   ));
 
@@ -86,7 +86,7 @@ module bnt_fifo #(
   if (CHECK_IN_STABLE) begin : g_in_check
     a_in_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_in_valid && !o_in_ready |=> i_in_valid && $stable(
+      i_rst_n && i_in_valid && !o_in_ready |=> i_in_valid && $stable(
         i_in_data
     ));
   end
