@@ -1,0 +1,46 @@
+REPO := $(abspath ../..)
+BUILD := $(REPO)/build/tb
+OBJ := $(BUILD)/obj
+BIN := $(BUILD)/bnt_tb
+RTL_LIST := $(if $(wildcard $(REPO)/rtl/bnt_iocb_sim.f),rtl/bnt_iocb_sim.f,rtl/bnt_iocb.f)
+RTL_FILES := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.v $(REPO)/rtl/*/*.sv $(REPO)/rtl/*/*.v) $(REPO)/$(RTL_LIST)
+TB_SOURCES := $(sort $(wildcard $(REPO)/dv/tb/*.cpp))
+TB_HEADERS := $(wildcard $(REPO)/dv/tb/*.h)
+REF_SOURCES := $(REPO)/dv/refmodel/bnt_ref.cpp
+REF_HEADERS := $(REPO)/dv/refmodel/bnt_ref.h
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+CXXOPT := -O2
+
+VFLAGS := --cc --exe --build -j $(JOBS) --top-module bnt_iocb --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "$(CXXOPT) -std=c++17 -I$(REPO)/dv/tb -I$(REPO)/dv/refmodel" \
+  -MAKEFLAGS "OPT_FAST=$(CXXOPT) OPT_SLOW=$(CXXOPT) OPT_GLOBAL=$(CXXOPT)" \
+  --Mdir $(OBJ) -o bnt_tb
+
+.PHONY: all build test full sweep clean
+
+all: build
+
+build: $(BIN)
+
+$(BIN): $(RTL_FILES) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) Makefile
+	@mkdir -p $(OBJ)
+	cd $(REPO) && $(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(TB_SOURCES) $(REF_SOURCES) > $(BUILD)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/build.log; exit 1)
+	cp $(OBJ)/bnt_tb $(BIN)
+
+# the default list, in parallel, with a closing "N passed, M failed"
+test: $(BIN)
+	BIN=$(BIN) LOGS=$(BUILD)/logs ./run_tests.sh
+
+# line rate over the requirement's 100,000 lines
+full: $(BIN)
+	BIN=$(BIN) LOGS=$(BUILD)/logs ./run_tests.sh --full
+
+# line rate against home latency, for the tracker table
+sweep: $(BIN)
+	$(BIN) --test t_line_rate --seed 1 --sweep
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+BIN=${BIN:-$here/../../build/tb/bnt_tb}
+LOGS=${LOGS:-$here/../../build/tb/logs}
+JOBS=${JOBS:-$(nproc)}
+LIMIT=${LIMIT:-900}
+list=$here/tests.list
+if [ "${1:-}" = "--full" ]; then
+  list=$here/tests_full.list
+fi
+
+if [ ! -x "$BIN" ]; then
+  echo "FAIL build: no harness binary at $BIN"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mkdir -p "$LOGS"
+
+run_one() {
+  local name=$1 seed=$2
+  shift 2
+  local log="$LOGS/${name}_seed${seed}$(printf '%s' "$*" | tr -c 'a-zA-Z0-9' '_').log"
+  timeout "$LIMIT" "$BIN" --test "$name" --seed "$seed" "$@" > "$log" 2>&1
+  local code=$?
+  local line
+  line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
+  if [ -z "$line" ]; then
+    if [ $code -eq 124 ]; then
+      line="FAIL $name/seed$seed: no result after ${LIMIT}s"
+    else
+      line="FAIL $name/seed$seed: exit code $code without a result line"
+    fi
+  elif [ $code -ne 0 ] && [ "${line#PASS}" != "$line" ]; then
+    line="FAIL $name/seed$seed: exit code $code after a pass line"
+  fi
+  echo "$line, log $log"
+}
+export -f run_one
+export BIN LOGS LIMIT
+
+results=$(grep -vE '^\s*(#|$)' "$list" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _)
+printf '%s\n' "$results" | sort
+passed=$(printf '%s\n' "$results" | grep -c '^PASS ')
+failed=$(printf '%s\n' "$results" | grep -c '^FAIL ')
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,159 @@
+#include "tb_tests.h"
+
+#include <cstdarg>
+
+namespace tb {
+
+std::vector<TestCase>& all_tests() {
+  static std::vector<TestCase> tests;
+  return tests;
+}
+
+void start(Env& env) {
+  env.reset(8);
+  env.step(2);
+}
+
+bool settle(Env& env, uint64_t limit) {
+  bool drained = env.drain(limit);
+  env.step(4);
+  env.finish();
+  return drained;
+}
+
+void note(Env& env, const char* fmt, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  env.notes.push_back(text);
+}
+
+void expect(Env& env, bool condition, const char* fmt, ...) {
+  if (condition) return;
+  char text[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof(text), fmt, args);
+  va_end(args);
+  env.log.error(env.cycle(), "test", "%s", text);
+}
+
+ArEvent read_of(int id, uint64_t addr, int len, int size, int burst) {
+  return ArEvent{id, addr, len, size, burst, false};
+}
+
+bool wait_b(Env& env, uint64_t count, uint64_t limit) {
+  return env.run_until([&] { return env.axi.b_seen() >= count; }, limit, "B responses");
+}
+
+BoundCheck::BoundCheck(Env& env, std::vector<int> ids) : env_(env) {
+  for (int id : ids) chains_[id];
+  env_.axi.aw_hooks.push_back([this](uint64_t, const WriteBurst& burst) {
+    auto it = chains_.find(burst.aw.id);
+    if (it == chains_.end()) return;
+    for (uint64_t line : burst_lines(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst)) {
+      it->second.segments.push_back({line});
+    }
+  });
+  env_.axi.w_hooks.push_back([this](uint64_t cycle, const WriteBurst& burst, size_t) {
+    auto it = chains_.find(burst.aw.id);
+    if (it == chains_.end() || it->second.next_beat >= it->second.segments.size()) return;
+    it->second.segments[it->second.next_beat++].beat = cycle;
+  });
+  env_.home.post_hooks.push_back([this](uint64_t cycle, const WdEvent& event, uint64_t shown) {
+    for (auto& chain : chains_) {
+      for (auto& segment : chain.second.segments) {
+        if (segment.line == event.line && !segment.posted) {
+          segment.posted = cycle;
+          segment.shown = shown;
+          return;
+        }
+      }
+    }
+  });
+  env_.reset_hooks.push_back([this](uint64_t) {
+    for (auto& chain : chains_) {
+      chain.second.segments.clear();
+      chain.second.next_beat = 0;
+    }
+  });
+}
+
+void BoundCheck::check(uint64_t extra) {
+  // worst-case terms of the commit bound at 128 trackers and 16 chains
+  const uint64_t queue_wait = kNumTrackers + kNumReadEntries - 1;
+  const uint64_t grant_to_commit = 68;
+  const uint64_t starved_wait = 32;
+  const uint64_t fixed = 12;
+  const uint64_t commit_to_post = 32 + 1;
+  uint64_t latency = static_cast<uint64_t>(env_.home.max_grant_latency());
+  uint64_t bound = 3 * (latency + queue_wait) + 2 * grant_to_commit + starved_wait + fixed;
+  std::map<uint64_t, uint64_t> line_posted;
+  for (auto& chain : chains_) {
+    uint64_t previous = 0;
+    for (auto& segment : chain.second.segments) {
+      if (!segment.posted) {
+        env_.log.error(env_.cycle(), "test", "line 0x%llx of ID %d never posted",
+                       static_cast<unsigned long long>(segment.line), chain.first);
+        continue;
+      }
+      // the line may start counting once its beat is in, the chain ahead has posted and the line is free
+      uint64_t t0 = std::max({segment.beat + 2, previous + 1, line_posted[segment.line] + 2});
+      uint64_t taken = segment.shown > t0 ? segment.shown - t0 : 0;
+      worst_ = std::max(worst_, taken);
+      if (taken > bound + commit_to_post + extra) {
+        env_.log.error(env_.cycle(), "test", "line 0x%llx of ID %d shown %llu cycles after it could start; bound %llu + 33 + %llu",
+                       static_cast<unsigned long long>(segment.line), chain.first, static_cast<unsigned long long>(taken),
+                       static_cast<unsigned long long>(bound), static_cast<unsigned long long>(extra));
+      }
+      previous = segment.posted;
+      line_posted[segment.line] = segment.posted;
+    }
+  }
+  note(env_, "worst write %llu cycles from its start, bound %llu + 33 (L=%llu)", static_cast<unsigned long long>(worst_),
+       static_cast<unsigned long long>(bound), static_cast<unsigned long long>(latency));
+}
+
+void snoop_after_grant(Env& env, std::map<uint64_t, int>& delays, int agent) {
+  // the home grants an uncontended request exactly its latency after the handshake
+  env.home.request_hooks.push_back([&env, &delays, agent](uint64_t cycle, const ReqEvent& event) {
+    if (event.op == kReqRdOnce) return;
+    auto it = delays.find(event.line);
+    if (it == delays.end()) return;
+    env.agents.read_at(agent, event.line, cycle + env.home.config().grant_latency + it->second);
+    delays.erase(it);
+  });
+}
+
+// a few whole lines, one partial line, and reads of all of them
+TB_TEST(t_smoke, 200000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  Rng& rng = env.rng;
+  const uint64_t base = 0x10000;
+
+  axi.write(axi.make_lines(1, base, 1, 0, rng));
+  axi.write(axi.make_lines(1, base + 1, 2, 0, rng));
+  axi.write(axi.make_lines(2, base + 4, 4, 0, rng));
+  WriteBurst partial = axi.make_write(3, addr_of(base + 8) + 16, 0, 4, kBurstIncr, 0, rng);
+  partial.aw.lock = true;
+  axi.write(std::move(partial));
+  wait_b(env, 4);
+
+  axi.read(read_of(1, addr_of(base), 2));
+  axi.read(read_of(2, addr_of(base + 4), 3));
+  ArEvent exclusive = read_of(3, addr_of(base + 8), 0);
+  exclusive.lock = true;
+  axi.read(exclusive);
+  settle(env);
+
+  const HomeStats& stats = env.home.stats();
+  expect(env, stats.writes == 8, "%llu lines posted, expected 8", static_cast<unsigned long long>(stats.writes));
+  expect(env, env.axi.r_beats() == 8, "%llu R beats, expected 8", static_cast<unsigned long long>(env.axi.r_beats()));
+  note(env, "%llu lines posted, %llu R beats", static_cast<unsigned long long>(stats.writes),
+       static_cast<unsigned long long>(env.axi.r_beats()));
+}
+
+}  // namespace tb
