@@ -86,9 +86,12 @@ rising edge at which i_rst_n is high again.
    * - Port
      - In a reset cycle
      - From the first cycle after reset
-   * - o_awready, o_wready, o_arready
+   * - o_awready, o_arready
      - low
-     - high, so AW, W and AR are accepted in the first cycle
+     - high, so AW and AR are accepted in the first cycle
+   * - o_wready
+     - low
+     - high once the beat's AW has been accepted and its line has a tracker
    * - o_bvalid, o_rvalid
      - low
      - low until a B or R beat is ready
@@ -257,9 +260,10 @@ The beats of one segment are merged in beat order, so a byte that two beats of a
 write takes the later beat's value. The bridge writes exactly the bytes whose strobe is set.
 Strobes outside the byte lanes of a beat must be low, as AXI4 requires.
 
-W beats follow AW order, as AXI4 requires. o_wready does not depend on AWVALID. The bridge
-accepts at least one W beat ahead of its AW and may then hold o_wready low until that AW is
-accepted.
+W beats follow AW order, as AXI4 requires. o_wready does not depend on WVALID. A W beat is
+taken only after its burst's AW has been accepted and the beat's segment has a tracker, so
+o_wready is low while no such segment is waiting for data. The first beat of a segment can be
+taken in the cycle after the segment's tracker is allocated.
 
 AWUSER and WUSER
 ----------------
