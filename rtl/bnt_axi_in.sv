@@ -99,6 +99,7 @@ module bnt_axi_in
   localparam int CMP_W = 1 << $clog2(LADDR_W);
 
   // aw acceptance
+  logic active_r;
   logic aw_take;
   logic map_ok;
   logic [CHAIN_W-1:0] map_chain;
@@ -156,7 +157,16 @@ module bnt_axi_in
   logic poison_valid;
   logic [BURST_W-1:0] poison_burst;
 
-  assign o_awready = i_rst_n && aq_in_ready && map_ok && free_ok;
+  // ready from the first cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_awready = active_r && aq_in_ready && map_ok && free_ok;
   assign aw_take   = i_awvalid && o_awready;
 
   bnt_chain_map #(

@@ -46,6 +46,7 @@ module bnt_axi_rpath
   localparam int RLQ_CNT_W = $clog2(RLQ_DEPTH + 1);
 
   // ar queue
+  logic active_r;
   logic [ADDR_W-1:0] arq_addr_r[ARQ_DEPTH];
   logic [LEN_W-1:0] arq_len_r[ARQ_DEPTH];
   logic [2:0] arq_size_r[ARQ_DEPTH];
@@ -96,7 +97,16 @@ module bnt_axi_rpath
   logic rlast_r;
 
   // ar acceptance
-  assign o_arready = i_rst_n && (arq_cnt_r != ARQ_FULL);
+  // ready from the first cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_arready = active_r && (arq_cnt_r != ARQ_FULL);
   assign ar_take = i_arvalid && o_arready;
 
   // head leaves once every earlier same-id write has committed

@@ -376,6 +376,8 @@ module tb_axi_split;
   int resets;
   int first_aw_checks;
   bit first_after_reset;
+  bit release_cycle;
+  bit in_reset;
   bit verbose;
   int seed;
   int meas_on;
@@ -1013,12 +1015,20 @@ module tb_axi_split;
     cycle++;
     progress = 1'b0;
     if (!rst_n) begin
-      check_reset_outputs();
+      // the cycle in which rst_n falls is not yet a reset cycle
+      if (in_reset) begin
+        check_reset_outputs();
+      end
+      in_reset = 1'b1;
       model_reset();
       drive_idle();
       last_progress = cycle;
     end else begin
-      if (first_after_reset) begin
+      in_reset = 1'b0;
+      // the cycle in which rst_n rises is still a reset cycle
+      if (release_cycle) begin
+        release_cycle = 1'b0;
+      end else if (first_after_reset) begin
         first_after_reset = 1'b0;
         first_aw_checks++;
         if (!awvalid || !awready || !arvalid || !arready) begin
@@ -1161,6 +1171,7 @@ module tb_axi_split;
         arsize <= 3'(ar_cur.size);
         arburst <= 2'(ar_cur.btype);
         first_after_reset = 1'b1;
+        release_cycle = 1'b1;
       end
     end
 
