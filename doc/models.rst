@@ -1,0 +1,208 @@
+Protocol models
+===============
+
+Two Murphi models check the host-port protocol and the tracker pipeline with
+rumur. The message model (``dv/model/bnt_msg.m``) treats every unit step as
+atomic and every host-port channel as an ordered queue. The pipeline model
+(``dv/model/bnt_pipe.m``) steps the tracker table, the CAM, the snoop
+pipeline, commit selection and the commit queue one clock cycle per rule.
+Both run at the smallest size at which requests collide and check the same
+properties:
+
+- a line has at most one owner, and the bridge has at most one request or
+  owned line per line address;
+- the bridge never returns ownership or data for a line it does not hold, and
+  INV_DATA carries the granted data;
+- bytes merged from old data equal the line's current value when the home
+  writes them (a line is two halves with 2-bit values, so a stale merge shows);
+- a strict line reaches the home only after every earlier line of its chain;
+- every bridge write can still post from every reachable state (rumur
+  ``liveness``, which is checked as "a state where it holds is reachable"),
+  a deadlock check (``--deadlock-detection stuck``), and a bounded-progress
+  assertion that the grant of a starved request is never lost, so a tracker
+  loses ownership at most three times.
+
+A message that the receiving state does not expect is an assertion failure.
+
+Running
+-------
+
+``make -C dv/model`` generates C with rumur, compiles it with
+``gcc -O2 -mcx16`` into ``build/model`` (``BUILD`` overrides the build
+folder), runs both verifiers and fails when either reports an error or a
+deadlock, or runs past five minutes (``TIME_LIMIT``). It prints the state
+count and run time of each model. The models are not part of CI.
+
+.. table:: Results (8 threads)
+
+   ========  ==========  ======  ======
+   model     states      time    result
+   ========  ==========  ======  ======
+   bnt_msg   8,820,019   144 s   pass
+   bnt_pipe  655,313     221 s   pass
+   ========  ==========  ======  ======
+
+Most of the time goes into the liveness pass, which is single-threaded.
+
+Message model
+-------------
+
+The bridge has two trackers. Start states choose whether they share a line
+and whether they share a chain, and the kind of each line: covered with a
+full mask, covered with strobe holes (upgrade, D2), or not covered (OWN_D).
+The older tracker is allocated first and the younger at any later step,
+linked behind the older one when their line is the same. The segment data is
+written at any step. Tracker 0 writes value 1 and tracker 1 writes value 2 into
+the lower half, and into the upper half too when its mask is full. The agent
+writes 3.
+
+The home keeps a directory (none, bridge or agent) and memory per line. It
+handles a message when it accepts it, which keeps a line's messages in
+acceptance order across the request, write-data and snoop-response channels.
+The one exception is D3: a request accepted while a snoop of the bridge is
+open on its line is parked and handled after the snoop's answer. A GRANT goes
+on the response channel and a GRANT_D with memory's value on the read-data
+channel. The caching agent is folded into the home. It requests ownership or a
+read-once at any time when no transaction is open on the line, writes either
+half while it owns the line, and evicts. When the bridge owns the line the home
+presents a snoop and finishes the agent's transaction on INV, INV_DATA, MISS
+after the bridge's write, or the write that completes a WB_PEND (before or
+after the WB_PEND). A snoop of the agent is atomic.
+
+The bridge issues OWN for a covered line as soon as it is allocated and its
+predecessor has released (D1), OWN_D otherwise, and the upgrade OWN_D of D2.
+An old-data slot can be missing at any issue: a tracker that is not its
+chain's head then waits, and a head falls back to OWN (or gives up the
+upgrade) and is written with byte enables. After a loss it re-requests once
+the home has accepted its snoop response. After two losses it follows D6. A
+snoop is answered from the tracker table, and the merge, commit and post
+steps follow the architecture.
+
+A bridge reset can happen once, at any step. The bridge's queues and trackers
+are cleared, the home drops its messages to the bridge and parked requests,
+clears the bridge from the directory, closes open snoops as if ownership came
+back without data, and stops waiting for WB_PEND writes. Writes that the home
+already accepted stay in memory.
+
+Decisions made for the message model:
+
+- Each channel is an ordered queue of depth 2, and the six channels are
+  independent of each other.
+- The bridge takes a snoop only when no GRANT or GRANT_D of that line is still
+  in the response or read-data channel. This is the home's grant-before-snoop
+  rule with the bridge's response and read-data ready held high.
+- An OWN from the bridge while the directory names the bridge is an error.
+  An OWN_D then is the upgrade and is answered with memory's value.
+- A snoop that finds the tracker pending or idle, or finds no tracker,
+  answers MISS. The home accepts a MISS only when it has accepted the
+  bridge's write during the snoop or the directory does not name the bridge.
+- A loss while the upgrade OWN_D is outstanding leaves the tracker pending;
+  the GRANT_D that follows is accepted in that state. A tracker that becomes
+  starved while such a request is outstanding can lose that grant once more,
+  so the progress assertion covers only grants of requests sent while starved.
+- A tracker is released when its write is accepted (unlink and pin are not
+  modelled), which also ends its successor's wait.
+
+Not covered: relaxed lines, reads (RD_ONCE, pins, reads served from the
+buffer), poison, WR_STASH (a full line goes as a full WB), more than two
+trackers or lines, allocation after a bridge reset, a shared state in the
+agent, and the home's bound on accepting snoop responses and writes (the
+liveness check needs no fairness because it asks only for reachability).
+
+Pipeline model
+--------------
+
+The pipeline model has three trackers, two chains and two lines, and three
+segments allocated in order. Segment 0 is on line 0 and chain 0 and is not
+covered by address (OWN_D and merge). Start states place segments 1 and 2 on
+either line and either chain, both as full lines. Every rule is one clock
+cycle. The environment chooses in each cycle whether a segment is allocated,
+whether the oldest unwritten segment completes its data, which waiting request
+the home grants, which owned line it snoops (also the line granted in the same
+cycle), and whether the home accepts the request, the snoop response and the
+write data. The home parks requests while a snoop of the line is open (D3).
+When the home finishes a snoop the agent changes the line's upper half and
+gives the line back.
+
+Cycle timing modelled, with every event visible in the next cycle:
+
+.. table:: Pipeline steps
+
+   ===================  =====================================================
+   step                 behaviour
+   ===================  =====================================================
+   allocation, cycle t  CAM stage 1 compares the line against active tail
+                        trackers, with the allocation now in stage 2
+                        forwarded ahead of the older tail. The new tracker is
+                        active and tail from t+1, with its wait flag set.
+   CAM stage 2, t+1     The link is made only when the candidate is still
+                        active, tail, on the line, not posted and not
+                        releasing in this cycle. Otherwise the wait flag is
+                        cleared.
+   snoop handshake t    Match vector from the tracker table of cycle t, so a
+                        grant taken in cycle t is visible to the decision.
+   decision t+1         Live state of the matched tracker that does not wait,
+                        commit block of every matched tracker, loss applied
+                        at the end of the cycle.
+   response             Register loaded at t+2, valid on the channel from
+                        t+3. Snoop ready is a credit of 2 covering the
+                        pipeline and the response queue.
+   commit, cycle t      One per cycle, in this order: the grant of a starved
+                        request (D6) in its grant cycle, the cut-through of
+                        a ready head on its last beat with an empty commit
+                        queue, then chain heads with the registered
+                        head-ready flag and live cready and no commit block
+                        (D4).
+   head-ready           Registered from cycle t state for the head that
+                        follows this cycle's commit.
+   commit queue         Depth 2, one entry reserved per chain for a starved
+                        request from issue to commit.
+   merge                In the first cycle the line is eligible. A loss in
+                        the same cycle wins and leaves the merge clear.
+   release              One tracker a cycle, in the cycle after its post.
+   ===================  =====================================================
+
+Decisions made for the pipeline model:
+
+- A new tracker holds its wait flag from allocation until CAM stage 2 has
+  decided its link, because it could otherwise request in the cycle before
+  the link is known.
+- The head-ready flag is computed from the current cycle's state, not from
+  the next state, so it can be one cycle stale, and the live cready check of
+  D4 is what stops a commit after a loss.
+- Commit priority is fixed by chain index. The relaxed arbiter is not
+  modelled.
+
+Not covered: the upgrade (D2) and strobe holes, old-data slot shortage and
+the byte-enable fallback of a non-starved line, relaxed lines, reset, reads,
+pins, poison, buffer port arbitration and aging (D5), and tracker reuse (three
+segments on three trackers), so the identity check is exercised only against
+a release in the linking cycle.
+
+Findings
+--------
+
+Neither model found an ownership, data, order or progress violation under
+the rules of the architecture with decisions D1 to D8. Each of the rules
+below was removed in turn from a copy of a model, and the counterexample it
+gave is kept as a directed test in ``dv/tests/cases``.
+
+.. table:: Rules shown to be needed
+
+   ==========================================  ======  ==============================
+   rule removed                                model   counterexample test
+   ==========================================  ======  ==============================
+   D3, parking a request during a snoop        msg     model_upgrade_snoop
+   grant applied before a same-cycle snoop     msg     model_grant_snoop_same_cycle
+   loss clears the merge                       both    model_merge_cleared_by_loss
+   starved grant commits in its grant cycle    both    model_starved_commit
+   commit block in the snoop decision cycle    pipe    model_snoop_blocks_commit
+   live cready at commit (D4)                  pipe    model_loss_then_commit
+   forwarding of the allocation in stage 2     pipe    model_same_line_back_to_back
+   wait flag held until CAM stage 2 decides    pipe    model_same_line_back_to_back
+   ==========================================  ======  ==============================
+
+With D3 in place, removing the rule that a tracker re-requests only after its
+snoop response has been accepted gave no failure in either model, because
+the home parks the early request until the answer is handled. The rule stays,
+so the bridge never depends on the home's parking.
