@@ -1,74 +1,333 @@
 module bnt_ord
   import bnt_pkg::*;
 #(
-  parameter int NTRK = NUM_TRK,
-  parameter int NCHAIN = NUM_CHAIN,
-  parameter int CQD = CQ_DEPTH,
-  localparam int TW = $clog2(NTRK),
-  localparam int CW = $clog2(NCHAIN)
+    parameter int NTRK = NUM_TRK,
+    parameter int NCHAIN = NUM_CHAIN,
+    parameter int CQD = CQ_DEPTH,
+    localparam int TW = $clog2(NTRK),
+    localparam int CW = $clog2(NCHAIN)
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // tracker state
-  input  trk_t                i_trk [NTRK],
-  input  logic [NTRK-1:0]     i_cready,
+    // tracker state
+    input trk_t            i_trk   [NTRK],
+    input logic [NTRK-1:0] i_cready,
 
-  // allocation
-  input  logic                i_alloc_done,
-  input  logic [TW-1:0]       i_alloc_idx,
-  input  logic [CW-1:0]       i_alloc_chain,
-  input  logic                i_alloc_relaxed,
+    // allocation
+    input logic          i_alloc_done,
+    input logic [TW-1:0] i_alloc_idx,
+    input logic [CW-1:0] i_alloc_chain,
+    input logic          i_alloc_relaxed,
 
-  // snoop commit block
-  input  logic [NTRK-1:0]     i_snp_blk,
+    // snoop commit block
+    input logic [NTRK-1:0] i_snp_blk,
 
-  // grants for starved heads
-  input  logic                i_grant_valid,
-  input  logic [TW-1:0]       i_grant_idx,
-  input  logic                i_starve_take,
-  output logic                o_starve_ok,
+    // grants for starved heads
+    input  logic          i_grant_valid,
+    input  logic [TW-1:0] i_grant_idx,
+    input  logic          i_starve_take,
+    output logic          o_starve_ok,
 
-  // segment writes, for cut-through
-  input  logic                i_wseg_done,
-  input  logic [TW-1:0]       i_wseg_idx,
-  input  logic [STRB_W-1:0]   i_wseg_mask,
-  input  logic                i_wseg_poison,
-  input  logic [DATA_W-1:0]   i_wseg_data,
+    // segment writes, for cut-through
+    input logic              i_wseg_done,
+    input logic [    TW-1:0] i_wseg_idx,
+    input logic [STRB_W-1:0] i_wseg_mask,
+    input logic              i_wseg_poison,
+    input logic [DATA_W-1:0] i_wseg_data,
 
-  // chain state
-  output logic [NTRK-1:0]     o_head,
-  output logic [NTRK-1:0]     o_unlink,
+    // chain state
+    output logic [NTRK-1:0] o_head,
+    output logic [NTRK-1:0] o_unlink,
 
-  // commit and post events
-  output logic                o_commit_valid,
-  output logic [TW-1:0]       o_commit_idx,
-  output logic [BURST_W-1:0]  o_commit_burst,
-  output logic                o_post_valid,
-  output logic [TW-1:0]       o_post_idx,
-  output logic [BURST_W-1:0]  o_post_burst,
+    // commit and post events
+    output logic               o_commit_valid,
+    output logic [     TW-1:0] o_commit_idx,
+    output logic [BURST_W-1:0] o_commit_burst,
+    output logic               o_post_valid,
+    output logic [     TW-1:0] o_post_idx,
+    output logic [BURST_W-1:0] o_post_burst,
 
-  // buffer read
-  output logic                o_cbuf_req,
-  output logic [SLOT_W-1:0]   o_cbuf_slot,
-  input  logic                i_cbuf_gnt,
-  input  logic [DATA_W-1:0]   i_buf_rdata,
-  input  logic [STRB_W-1:0]   i_buf_rmask,
+    // buffer read
+    output logic              o_cbuf_req,
+    output logic [SLOT_W-1:0] o_cbuf_slot,
+    input  logic              i_cbuf_gnt,
+    input  logic [DATA_W-1:0] i_buf_rdata,
+    input  logic [STRB_W-1:0] i_buf_rmask,
 
-  // host write data channel
-  output logic                o_hp_wd_valid,
-  input  logic                i_hp_wd_ready,
-  output wd_op_e              o_hp_wd_op,
-  output logic [HP_TAG_W-1:0] o_hp_wd_tag,
-  output logic [LADDR_W-1:0]  o_hp_wd_addr,
-  output logic [STRB_W-1:0]   o_hp_wd_be,
-  output logic [CORE_W-1:0]   o_hp_wd_core,
-  output logic                o_hp_wd_poison,
-  output logic [DATA_W-1:0]   o_hp_wd_data,
+    // host write data channel
+    output logic                  o_hp_wd_valid,
+    input  logic                  i_hp_wd_ready,
+    output wd_op_e                o_hp_wd_op,
+    output logic   [HP_TAG_W-1:0] o_hp_wd_tag,
+    output logic   [ LADDR_W-1:0] o_hp_wd_addr,
+    output logic   [  STRB_W-1:0] o_hp_wd_be,
+    output logic   [  CORE_W-1:0] o_hp_wd_core,
+    output logic                  o_hp_wd_poison,
+    output logic   [  DATA_W-1:0] o_hp_wd_data,
 
-  // counters
-  output logic                o_stash_ev,
-  output logic                o_poison_ev
+    // counters
+    output logic o_stash_ev,
+    output logic o_poison_ev
 );
+
+  localparam int CNT_W = $clog2(CQD + 1);
+  localparam int ROOM_W = CNT_W + 1;
+
+  // tracker vectors
+  logic [   NTRK-1:0] committed;
+  logic [   NTRK-1:0] relaxed;
+  logic [   NTRK-1:0] burst_bit           [BURST_W];
+
+  // chains
+  logic [ NCHAIN-1:0] head_vld;
+  logic [     TW-1:0] head_idx            [ NCHAIN];
+  logic [ NCHAIN-1:0] head_ready;
+  logic [ NCHAIN-1:0] take;
+
+  // strict arbiter
+  logic [ NCHAIN-1:0] strict_gnt;
+  logic               strict_any;
+  logic [     CW-1:0] unused_strict_chain;
+  logic [     TW-1:0] strict_idx;
+  logic [BURST_W-1:0] strict_burst;
+
+  // relaxed arbiter
+  logic [   NTRK-1:0] rlx_cand;
+  logic [   NTRK-1:0] rlx_ok;
+  logic               rlx_valid;
+  logic [     TW-1:0] rlx_idx;
+  logic [   NTRK-1:0] rlx_onehot;
+
+  // starved grant and cut-through
+  logic               starve_sel;
+  logic               cut_ok;
+  logic               cut_sel;
+  logic               strict_sel;
+  logic               rlx_sel;
+
+  // commit queue room
+  logic [  CNT_W-1:0] cq_count;
+  logic [  CNT_W-1:0] resv_r;
+  logic [ ROOM_W-1:0] used;
+  logic               room;
+
+  // tracker vectors
+  always_comb begin
+    for (int i = 0; i < NTRK; i++) begin
+      committed[i] = i_trk[i].committed;
+      relaxed[i]   = i_trk[i].relaxed;
+      for (int b = 0; b < BURST_W; b++) begin
+        burst_bit[b][i] = i_trk[i].burst[b];
+      end
+    end
+  end
+
+  // chain lists
+  bnt_ord_chain #(
+      .NTRK  (NTRK),
+      .NCHAIN(NCHAIN)
+  ) u_chain (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_committed  (committed),
+      .i_cready     (i_cready),
+      .i_snp_blk    (i_snp_blk),
+      .i_alloc_done (i_alloc_done),
+      .i_alloc_idx  (i_alloc_idx),
+      .i_alloc_chain(i_alloc_chain),
+      .o_head_vld   (head_vld),
+      .o_head_idx   (head_idx),
+      .o_head_ready (head_ready),
+      .o_head       (o_head),
+      .i_take       (take),
+      .o_unlink     (o_unlink)
+  );
+
+  // strict commits, one chain a cycle
+  bnt_rr_arb #(
+      .N(NCHAIN)
+  ) u_strict_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (head_ready),
+      .i_advance  (strict_sel),
+      .o_gnt      (strict_gnt),
+      .o_gnt_valid(strict_any),
+      .o_gnt_idx  (unused_strict_chain)
+  );
+
+  always_comb begin
+    strict_idx   = '0;
+    strict_burst = '0;
+    for (int c = 0; c < NCHAIN; c++) begin
+      if (strict_gnt[c]) begin
+        strict_idx   = strict_idx | head_idx[c];
+        strict_burst = strict_burst | i_trk[head_idx[c]].burst;
+      end
+    end
+  end
+
+  // relaxed lines off the head
+  assign rlx_cand = relaxed & i_cready & ~o_head;
+  assign rlx_ok   = relaxed & i_cready & ~i_snp_blk;
+
+  bnt_ord_rlx #(
+      .NTRK(NTRK)
+  ) u_rlx (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cand  (rlx_cand),
+      .i_ok    (rlx_ok),
+      .o_valid (rlx_valid),
+      .o_idx   (rlx_idx),
+      .o_onehot(rlx_onehot),
+      .i_take  (rlx_sel)
+  );
+
+  // commit queue room, a reservation taken now counts
+  assign used = ROOM_W'(cq_count) + ROOM_W'(resv_r) + ROOM_W'(i_starve_take);
+  assign room = used < ROOM_W'(CQD);
+  assign o_starve_ok = (ROOM_W'(cq_count) + ROOM_W'(resv_r)) < ROOM_W'(CQD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_r <= '0;
+    end else if (i_starve_take && !starve_sel) begin
+      resv_r <= resv_r + 1'b1;
+    end else if (!i_starve_take && starve_sel) begin
+      resv_r <= resv_r - 1'b1;
+    end
+  end
+
+  // starved head at its grant goes first
+  assign starve_sel = i_grant_valid && i_trk[i_grant_idx].starved && o_head[i_grant_idx] &&
+      i_trk[i_grant_idx].data_done && (i_trk[i_grant_idx].full || i_trk[i_grant_idx].be_only);
+
+  // cut-through of a whole head line on its segment write
+  assign cut_ok = i_wseg_done && o_head[i_wseg_idx] && (i_trk[i_wseg_idx].own == OWN_HELD) &&
+      !i_trk[i_wseg_idx].upg && (&i_wseg_mask) && !i_snp_blk[i_wseg_idx] && (cq_count == '0) && room;
+
+  // one commit a cycle
+  assign cut_sel = cut_ok && !starve_sel;
+  assign strict_sel = strict_any && room && !starve_sel && !cut_ok;
+  assign rlx_sel = rlx_valid && room && !starve_sel && !cut_ok && !strict_any;
+
+  always_comb begin
+    o_commit_idx = rlx_idx;
+    if (starve_sel) begin
+      o_commit_idx = i_grant_idx;
+    end else if (cut_sel) begin
+      o_commit_idx = i_wseg_idx;
+    end else if (strict_sel) begin
+      o_commit_idx = strict_idx;
+    end
+  end
+
+  assign o_commit_valid = starve_sel || cut_sel || strict_sel || rlx_sel;
+
+  always_comb begin
+    for (int b = 0; b < BURST_W; b++) begin
+      o_commit_burst[b] = |(burst_bit[b] & rlx_onehot);
+    end
+    if (starve_sel) begin
+      o_commit_burst = i_trk[i_grant_idx].burst;
+    end else if (cut_sel) begin
+      o_commit_burst = i_trk[i_wseg_idx].burst;
+    end else if (strict_sel) begin
+      o_commit_burst = strict_burst;
+    end
+  end
+
+  // chain heads that move with this commit
+  always_comb begin
+    for (int c = 0; c < NCHAIN; c++) begin
+      take[c] = head_vld[c] && (
+          (starve_sel && (head_idx[c] == i_grant_idx)) ||
+          (cut_sel && (head_idx[c] == i_wseg_idx)) ||
+          (strict_sel && strict_gnt[c]) ||
+          (rlx_sel && rlx_onehot[head_idx[c]]));
+    end
+  end
+
+  // commit queue and write data
+  bnt_ord_cq #(
+      .NTRK(NTRK),
+      .CQD (CQD)
+  ) u_cq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_trk         (i_trk),
+      .i_push        (starve_sel || strict_sel || rlx_sel),
+      .i_push_idx    (o_commit_idx),
+      .o_count       (cq_count),
+      .i_cut         (cut_sel),
+      .i_cut_idx     (i_wseg_idx),
+      .i_cut_poison  (i_wseg_poison),
+      .i_cut_data    (i_wseg_data),
+      .o_cbuf_req    (o_cbuf_req),
+      .o_cbuf_slot   (o_cbuf_slot),
+      .i_cbuf_gnt    (i_cbuf_gnt),
+      .i_buf_rdata   (i_buf_rdata),
+      .i_buf_rmask   (i_buf_rmask),
+      .o_hp_wd_valid (o_hp_wd_valid),
+      .i_hp_wd_ready (i_hp_wd_ready),
+      .o_hp_wd_op    (o_hp_wd_op),
+      .o_hp_wd_tag   (o_hp_wd_tag),
+      .o_hp_wd_addr  (o_hp_wd_addr),
+      .o_hp_wd_be    (o_hp_wd_be),
+      .o_hp_wd_core  (o_hp_wd_core),
+      .o_hp_wd_poison(o_hp_wd_poison),
+      .o_hp_wd_data  (o_hp_wd_data),
+      .o_post_valid  (o_post_valid),
+      .o_post_idx    (o_post_idx),
+      .o_post_burst  (o_post_burst),
+      .o_stash_ev    (o_stash_ev),
+      .o_poison_ev   (o_poison_ev)
+  );
+
+  // one commit a cycle
+  a_commit_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {starve_sel, cut_sel, strict_sel, rlx_sel}
+  ));
+
+  // live-ready, or the starved grant, or the cut-through head
+  a_commit_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit_valid |-> starve_sel || cut_sel ||
+      (i_cready[o_commit_idx] && !i_snp_blk[o_commit_idx]));
+
+  // a strict line commits only as its chain's head
+  a_commit_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit_valid && !relaxed[o_commit_idx] |-> o_head[o_commit_idx]);
+
+  // reservations and the queue
+  a_cq_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ROOM_W'(cq_count) + ROOM_W'(resv_r)) <= ROOM_W'(CQD));
+  a_take_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_starve_take |-> o_starve_ok);
+  a_starve_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> resv_r != '0);
+
+  // a snoop of the line cannot decide before its starved grant
+  a_starve_unblocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> !i_snp_blk[i_grant_idx]);
+
+  // the line that moves a head is that head
+  a_take_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
+  // the tracker state follows the allocation
+  a_alloc_relaxed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_alloc_done |=> i_trk[$past(
+      i_alloc_idx
+  )].relaxed == $past(
+      i_alloc_relaxed
+  ));
+
+  a_take_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |take |-> o_commit_valid);
 
 endmodule

@@ -1,0 +1,188 @@
+module bnt_ord_chain
+  import bnt_pkg::*;
+#(
+    parameter int NTRK = NUM_TRK,
+    parameter int NCHAIN = NUM_CHAIN,
+    localparam int TW = $clog2(NTRK),
+    localparam int CW = $clog2(NCHAIN)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // tracker state
+    input logic [NTRK-1:0] i_committed,
+    input logic [NTRK-1:0] i_cready,
+    input logic [NTRK-1:0] i_snp_blk,
+
+    // allocation
+    input logic          i_alloc_done,
+    input logic [TW-1:0] i_alloc_idx,
+    input logic [CW-1:0] i_alloc_chain,
+
+    // chain heads
+    output logic [NCHAIN-1:0] o_head_vld,
+    output logic [    TW-1:0] o_head_idx  [NCHAIN],
+    output logic [NCHAIN-1:0] o_head_ready,
+    output logic [  NTRK-1:0] o_head,
+
+    // the head of each set chain commits in this cycle
+    input  logic [NCHAIN-1:0] i_take,
+    output logic [  NTRK-1:0] o_unlink
+);
+
+  logic [NCHAIN-1:0] vld_r;
+  logic [NCHAIN-1:0] nvld_r;
+  logic [NCHAIN-1:0] ready_r;
+  logic [    TW-1:0] head_r     [NCHAIN];
+  logic [    TW-1:0] nhead_r    [NCHAIN];
+  logic [    TW-1:0] tail_r     [NCHAIN];
+  logic [    TW-1:0] next_r     [  NTRK];
+  logic [  NTRK-1:0] next_vld_r;
+  logic [  NTRK-1:0] unlink_r;
+
+  logic [NCHAIN-1:0] append;
+  logic [NCHAIN-1:0] hop;
+  logic [NCHAIN-1:0] adv;
+  logic [NCHAIN-1:0] vld_nxt;
+  logic [NCHAIN-1:0] nvld_nxt;
+  logic [NCHAIN-1:0] ready_nxt;
+  logic [    TW-1:0] head_nxt   [NCHAIN];
+  logic [    TW-1:0] nhead_nxt  [NCHAIN];
+  logic [  NTRK-1:0] unlink_nxt;
+  logic [  NTRK-1:0] head_vec;
+  logic              tail_vld;
+  logic [    TW-1:0] tail_idx;
+
+  // head moves and prefetched next head
+  always_comb begin
+    unlink_nxt = '0;
+    for (int c = 0; c < NCHAIN; c++) begin
+      append[c] = i_alloc_done && (i_alloc_chain == CW'(c));
+      hop[c] = vld_r[c] && i_committed[head_r[c]];
+      adv[c] = vld_r[c] && (hop[c] || i_take[c]);
+
+      vld_nxt[c] = vld_r[c];
+      nvld_nxt[c] = nvld_r[c];
+      head_nxt[c] = head_r[c];
+      nhead_nxt[c] = nhead_r[c];
+      if (adv[c] && nvld_r[c]) begin
+        head_nxt[c] = nhead_r[c];
+        if (next_vld_r[nhead_r[c]]) begin
+          nhead_nxt[c] = next_r[nhead_r[c]];
+        end else begin
+          nvld_nxt[c]  = append[c];
+          nhead_nxt[c] = i_alloc_idx;
+        end
+      end else if (adv[c] || !vld_r[c]) begin
+        vld_nxt[c]  = append[c];
+        nvld_nxt[c] = 1'b0;
+        head_nxt[c] = i_alloc_idx;
+      end else if (!nvld_r[c] && append[c]) begin
+        nvld_nxt[c]  = 1'b1;
+        nhead_nxt[c] = i_alloc_idx;
+      end
+
+      // ready flag for the head that follows this cycle
+      if (adv[c]) begin
+        ready_nxt[c] = nvld_r[c] && i_cready[nhead_r[c]];
+      end else begin
+        ready_nxt[c] = vld_r[c] && i_cready[head_r[c]];
+      end
+
+      if (adv[c]) begin
+        unlink_nxt[head_r[c]] = 1'b1;
+      end
+    end
+  end
+
+  // chain registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vld_r    <= '0;
+      nvld_r   <= '0;
+      ready_r  <= '0;
+      unlink_r <= '0;
+      for (int c = 0; c < NCHAIN; c++) begin
+        head_r[c]  <= '0;
+        nhead_r[c] <= '0;
+        tail_r[c]  <= '0;
+      end
+    end else begin
+      vld_r    <= vld_nxt;
+      nvld_r   <= nvld_nxt;
+      ready_r  <= ready_nxt;
+      unlink_r <= unlink_nxt;
+      for (int c = 0; c < NCHAIN; c++) begin
+        head_r[c]  <= head_nxt[c];
+        nhead_r[c] <= nhead_nxt[c];
+        if (append[c]) begin
+          tail_r[c] <= i_alloc_idx;
+        end
+      end
+    end
+  end
+
+  // link behind the tail
+  assign tail_vld = vld_r[i_alloc_chain];
+  assign tail_idx = tail_r[i_alloc_chain];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_vld_r <= '0;
+    end else if (i_alloc_done) begin
+      if (tail_vld) begin
+        next_vld_r[tail_idx] <= 1'b1;
+      end
+      next_vld_r[i_alloc_idx] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_done && tail_vld) begin
+      next_r[tail_idx] <= i_alloc_idx;
+    end
+  end
+
+  // heads, as seen by the other units
+  always_comb begin
+    head_vec = '0;
+    for (int c = 0; c < NCHAIN; c++) begin
+      if (vld_r[c]) begin
+        head_vec[head_r[c]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_head = head_vec & ~i_committed;
+
+  always_comb begin
+    for (int c = 0; c < NCHAIN; c++) begin
+      o_head_ready[c] = ready_r[c] && vld_r[c] && i_cready[head_r[c]] && !i_snp_blk[head_r[c]];
+    end
+  end
+
+  assign o_head_vld = vld_r;
+  assign o_head_idx = head_r;
+  assign o_unlink   = unlink_r;
+
+  // a new tracker is in no chain
+  for (genvar c = 0; c < NCHAIN; c++) begin : g_chain_check
+    a_alloc_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_done && vld_r[c] |-> head_r[c] != i_alloc_idx && tail_r[c] != i_alloc_idx);
+    a_take_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take[c] |-> vld_r[c] && !i_committed[head_r[c]]);
+    a_next_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vld_r[c] && nvld_r[c] |-> next_vld_r[head_r[c]] && next_r[head_r[c]] == nhead_r[c]);
+  end
+
+  a_heads_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      head_vec
+  ) == $countones(
+      vld_r
+  ));
+
+endmodule
