@@ -152,8 +152,9 @@ module bnt_iocb
   logic    [      TW-1:0] beonly_idx;
   logic                   grant_valid;
   logic    [      TW-1:0] grant_idx;
-  logic                   grant_data;
-  logic                   grant_poison;
+  logic                   grantd_valid;
+  logic    [      TW-1:0] grantd_idx;
+  logic                   grantd_poison;
   logic                   oslot_vld;
   logic    [  SLOT_W-1:0] oslot_idx;
   logic                   oslot_take;
@@ -371,8 +372,9 @@ module bnt_iocb
       .i_beonly_idx    (beonly_idx),
       .i_grant_valid   (grant_valid),
       .i_grant_idx     (grant_idx),
-      .i_grant_data    (grant_data),
-      .i_grant_poison  (grant_poison),
+      .i_grantd_valid  (grantd_valid),
+      .i_grantd_idx    (grantd_idx),
+      .i_grantd_poison (grantd_poison),
       .i_merge_valid   (merge_valid),
       .i_merge_idx     (merge_idx),
       .i_loss_valid    (loss_valid),
@@ -413,8 +415,9 @@ module bnt_iocb
       .o_beonly_idx    (beonly_idx),
       .o_grant_valid   (grant_valid),
       .o_grant_idx     (grant_idx),
-      .o_grant_data    (grant_data),
-      .o_grant_poison  (grant_poison),
+      .o_grantd_valid  (grantd_valid),
+      .o_grantd_idx    (grantd_idx),
+      .o_grantd_poison (grantd_poison),
       .i_loss_valid    (loss_valid),
       .i_loss_idx      (loss_idx),
       .i_oslot_vld     (oslot_vld),

@@ -8,8 +8,13 @@ rtl/bnt_axi_btab.sv
 rtl/bnt_axi_wpath.sv
 rtl/bnt_axi_rpath.sv
 rtl/bnt_axi_in.sv
+rtl/bnt_trk_cam.sv
+rtl/bnt_trk_pool.sv
 rtl/bnt_trk.sv
 rtl/bnt_req.sv
+rtl/bnt_ord_chain.sv
+rtl/bnt_ord_rlx.sv
+rtl/bnt_ord_cq.sv
 rtl/bnt_ord.sv
 rtl/bnt_snp.sv
 rtl/bnt_ram_1r1w.sv

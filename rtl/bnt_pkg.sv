@@ -38,7 +38,6 @@ package bnt_pkg;
   localparam int W_SLOT_RESERVE = 16;
   localparam int AGE_LIMIT = 32;
 
-  localparam int TRK_W = $clog2(NUM_TRK);
   localparam int CHAIN_W = $clog2(NUM_CHAIN);
   localparam int SLOT_W = $clog2(NUM_SLOT);
   localparam int RD_W = $clog2(NUM_RD);

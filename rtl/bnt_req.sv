@@ -22,8 +22,9 @@ module bnt_req
     output logic    [    TW-1:0] o_beonly_idx,
     output logic                 o_grant_valid,
     output logic    [    TW-1:0] o_grant_idx,
-    output logic                 o_grant_data,
-    output logic                 o_grant_poison,
+    output logic                 o_grantd_valid,
+    output logic    [    TW-1:0] o_grantd_idx,
+    output logic                 o_grantd_poison,
     input  logic                 i_loss_valid,
     input  logic    [    TW-1:0] i_loss_idx,
 
@@ -162,22 +163,11 @@ module bnt_req
   logic    [NUM_PERR-1:0] perr_r;
   logic    [HP_TAG_W-1:0] perr_tag_r;
 
-  // grants held back one or more cycles
-  logic    [    NTRK-1:0] defer_r;
-  logic    [    NTRK-1:0] defer_first;
-  logic    [      TW-1:0] defer_idx;
-  logic                   defer_out;
-  logic                   defer_in;
-
-  // lowest set bit, log depth
-  function automatic logic [NTRK-1:0] lowest(input logic [NTRK-1:0] vec);
-    logic [NTRK-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < NTRK; s = s * 2) begin
-      acc = acc | (acc << s);
-    end
-    return vec & ~(acc << 1);
-  endfunction
+  // inbound buffer write, one cycle after the handshake
+  logic                   ind_vld_r;
+  logic    [  SLOT_W-1:0] ind_slot_r;
+  logic    [  DATA_W-1:0] ind_data_r;
+  logic                   ind_poison_r;
 
   // eligibility from live state
   always_comb begin
@@ -347,63 +337,39 @@ module bnt_req
   assign gd_ok = rd_hs && rd_is_gd && rd_in_range && pend_ownd_r[rd_idx];
   assign rdd_ok = rd_hs && !rd_is_gd && rd_entry_in_range && i_rd_wait[rd_entry];
 
-  // a grant on each channel in one cycle: the grant without data waits
-  assign defer_in = rsp_ok && gd_ok;
-  assign defer_first = lowest(defer_r);
-  assign defer_out = (|defer_r) && !rsp_ok && !gd_ok;
+  // grant events, one per channel
+  assign o_grant_valid = rsp_ok;
+  assign o_grant_idx = rsp_idx;
+  assign o_grantd_valid = gd_ok;
+  assign o_grantd_idx = rd_idx;
+  assign o_grantd_poison = i_hp_rd_poison;
 
-  always_comb begin
-    defer_idx = '0;
-    for (int i = 0; i < NTRK; i++) begin
-      if (defer_first[i]) begin
-        defer_idx = defer_idx | TW'(i);
-      end
+  // read data and inbound buffer write
+  assign o_rdd_valid = rdd_ok;
+  assign o_rdd_entry = rd_entry;
+  assign o_rdd_poison = i_hp_rd_poison;
+
+  // the slot lookup and the buffer write take their own cycle; the buffer forwards a same-slot read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ind_vld_r <= 1'b0;
+    end else begin
+      ind_vld_r <= gd_ok || rdd_ok;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      defer_r <= '0;
-    end else begin
-      for (int i = 0; i < NTRK; i++) begin
-        if (defer_in && (rsp_idx == TW'(i))) begin
-          defer_r[i] <= 1'b1;
-        end else if (defer_out && defer_first[i]) begin
-          defer_r[i] <= 1'b0;
-        end
-      end
+    if (gd_ok || rdd_ok) begin
+      ind_slot_r   <= gd_ok ? i_trk[rd_idx].old_slot : i_rd_slot[rd_entry];
+      ind_data_r   <= i_hp_rd_data;
+      ind_poison_r <= i_hp_rd_poison;
     end
   end
 
-  // grant event
-  always_comb begin
-    o_grant_valid  = 1'b0;
-    o_grant_idx    = '0;
-    o_grant_data   = 1'b0;
-    o_grant_poison = 1'b0;
-    if (gd_ok) begin
-      o_grant_valid  = 1'b1;
-      o_grant_idx    = rd_idx;
-      o_grant_data   = 1'b1;
-      o_grant_poison = i_hp_rd_poison;
-    end else if (rsp_ok) begin
-      o_grant_valid = 1'b1;
-      o_grant_idx   = rsp_idx;
-    end else if (defer_out) begin
-      o_grant_valid = 1'b1;
-      o_grant_idx   = defer_idx;
-    end
-  end
-
-  // read data and inbound buffer write
-  assign o_rdd_valid  = rdd_ok;
-  assign o_rdd_entry  = rd_entry;
-  assign o_rdd_poison = i_hp_rd_poison;
-
-  assign o_ind_valid  = gd_ok || rdd_ok;
-  assign o_ind_slot   = gd_ok ? i_trk[rd_idx].old_slot : i_rd_slot[rd_entry];
-  assign o_ind_data   = i_hp_rd_data;
-  assign o_ind_poison = i_hp_rd_poison;
+  assign o_ind_valid  = ind_vld_r;
+  assign o_ind_slot   = ind_slot_r;
+  assign o_ind_data   = ind_data_r;
+  assign o_ind_poison = ind_poison_r;
 
   // outstanding ops
   always_ff @(posedge i_clk) begin
@@ -486,11 +452,6 @@ module bnt_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_starve_take |-> i_starve_ok);
 
   // inbound rules
-  a_defer_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_in |-> !defer_r[rsp_idx]);
-  a_defer_no_pend :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (defer_r & (pend_own_r | pend_ownd_r)) == '0);
   a_ready_hi :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n |=> o_hp_rsp_ready && o_hp_rd_ready);

@@ -47,8 +47,9 @@ module bnt_trk
     input logic    [    TW-1:0] i_beonly_idx,
     input logic                 i_grant_valid,
     input logic    [    TW-1:0] i_grant_idx,
-    input logic                 i_grant_data,
-    input logic                 i_grant_poison,
+    input logic                 i_grantd_valid,
+    input logic    [    TW-1:0] i_grantd_idx,
+    input logic                 i_grantd_poison,
 
     // buffer
     input logic          i_merge_valid,
@@ -187,6 +188,7 @@ module bnt_trk
       logic hit_upg;
       logic hit_beonly;
       logic hit_grant;
+      logic hit_grantd;
       logic hit_merge;
       logic hit_loss;
       logic hit_rereq;
@@ -206,7 +208,8 @@ module bnt_trk
       hit_issue = i_issue_valid && (i_issue_idx == TW'(i));
       hit_upg = hit_issue && (trk_r[i].own == OWN_HELD) && (i_issue_op == REQ_OWN_D);
       hit_beonly = i_beonly_valid && (i_beonly_idx == TW'(i));
-      hit_grant = i_grant_valid && (i_grant_idx == TW'(i));
+      hit_grantd = i_grantd_valid && (i_grantd_idx == TW'(i));
+      hit_grant = (i_grant_valid && (i_grant_idx == TW'(i))) || hit_grantd;
       hit_merge = i_merge_valid && (i_merge_idx == TW'(i));
       hit_loss = i_loss_valid && (i_loss_idx == TW'(i));
       hit_rereq = i_rereq_valid && (i_rereq_idx == TW'(i));
@@ -257,9 +260,9 @@ module bnt_trk
         trk_nxt[i].old_here = 1'b0;
         trk_nxt[i].merged   = 1'b0;
       end else begin
-        if (hit_grant && i_grant_data) begin
+        if (hit_grantd) begin
           trk_nxt[i].old_here = 1'b1;
-          trk_nxt[i].opoison  = i_grant_poison;
+          trk_nxt[i].opoison  = i_grantd_poison;
         end
         if (hit_merge) begin
           trk_nxt[i].merged = 1'b1;
@@ -449,9 +452,19 @@ module bnt_trk
   a_loss_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_loss_valid |-> trk_r[i_loss_idx].act && trk_r[i_loss_idx].own == OWN_HELD);
+  a_grantd_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grantd_valid |-> trk_r[i_grantd_idx].act &&
+      (trk_r[i_grantd_idx].own == OWN_PEND || trk_r[i_grantd_idx].upg));
+  a_grants_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid && i_grantd_valid |-> i_grant_idx != i_grantd_idx);
   a_loss_not_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_loss_valid && i_grant_valid |-> i_loss_idx != i_grant_idx);
+  a_loss_not_grantd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loss_valid && i_grantd_valid |-> i_loss_idx != i_grantd_idx);
   a_loss_not_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_loss_valid && i_commit_valid |-> i_loss_idx != i_commit_idx);

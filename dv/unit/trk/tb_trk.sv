@@ -19,58 +19,58 @@ module tb_trk;
   always #5 clk = ~clk;
 
   // dut ports
-  logic                alloc_valid;
-  logic                alloc_ready;
-  seg_t                alloc_seg;
-  logic [      TW-1:0] alloc_idx;
-  trk_t                trk          [NTRK];
-  logic [    NTRK-1:0] cready;
-  logic                scam_valid;
-  logic [ LADDR_W-1:0] scam_laddr;
-  logic [    NTRK-1:0] scam_match;
-  logic                rlook_valid;
-  logic                rlook_ready;
-  logic [ LADDR_W-1:0] rlook_laddr;
-  logic                rlook_done;
-  logic                rlook_hit;
-  logic [      TW-1:0] rlook_idx;
-  logic                wseg_done;
-  logic [      TW-1:0] wseg_idx;
-  logic [  SLOT_W-1:0] wseg_slot;
-  logic [  STRB_W-1:0] wseg_mask;
-  logic                wseg_poison;
-  logic                issue_valid;
-  logic [      TW-1:0] issue_idx;
-  req_op_e             issue_op;
-  logic                issue_old_new;
-  logic [  SLOT_W-1:0] issue_old_slot;
-  logic                beonly_valid;
-  logic [      TW-1:0] beonly_idx;
-  logic                grant_valid;
-  logic [      TW-1:0] grant_idx;
-  logic                grant_data;
-  logic                grant_poison;
-  logic                merge_valid;
-  logic [      TW-1:0] merge_idx;
-  logic                loss_valid;
-  logic [      TW-1:0] loss_idx;
-  logic                rereq_valid;
-  logic [      TW-1:0] rereq_idx;
-  logic                commit_valid;
-  logic [      TW-1:0] commit_idx;
-  logic                post_valid;
-  logic [      TW-1:0] post_idx;
-  logic [    NTRK-1:0] unlink;
-  logic                pin_valid;
-  logic [      TW-1:0] pin_idx;
-  logic                unpin_valid;
-  logic [      TW-1:0] unpin_idx;
-  logic                rel_valid;
-  logic [      TW-1:0] rel_idx;
-  logic [  SLOT_W-1:0] rel_data_slot;
-  logic                rel_old_vld;
-  logic [  SLOT_W-1:0] rel_old_slot;
-  logic                starve_ev;
+  logic                  alloc_valid;
+  logic                  alloc_ready;
+  seg_t                  alloc_seg;
+  logic    [     TW-1:0] alloc_idx;
+  trk_t                  trk            [NTRK];
+  logic    [   NTRK-1:0] cready;
+  logic                  scam_valid;
+  logic    [LADDR_W-1:0] scam_laddr;
+  logic    [   NTRK-1:0] scam_match;
+  logic                  rlook_valid;
+  logic                  rlook_ready;
+  logic    [LADDR_W-1:0] rlook_laddr;
+  logic                  rlook_done;
+  logic                  rlook_hit;
+  logic    [     TW-1:0] rlook_idx;
+  logic                  wseg_done;
+  logic    [     TW-1:0] wseg_idx;
+  logic    [ SLOT_W-1:0] wseg_slot;
+  logic    [ STRB_W-1:0] wseg_mask;
+  logic                  wseg_poison;
+  logic                  issue_valid;
+  logic    [     TW-1:0] issue_idx;
+  req_op_e               issue_op;
+  logic                  issue_old_new;
+  logic    [ SLOT_W-1:0] issue_old_slot;
+  logic                  beonly_valid;
+  logic    [     TW-1:0] beonly_idx;
+  logic                  grant_valid;
+  logic    [     TW-1:0] grant_idx;
+  logic                  grant_data;
+  logic                  grant_poison;
+  logic                  merge_valid;
+  logic    [     TW-1:0] merge_idx;
+  logic                  loss_valid;
+  logic    [     TW-1:0] loss_idx;
+  logic                  rereq_valid;
+  logic    [     TW-1:0] rereq_idx;
+  logic                  commit_valid;
+  logic    [     TW-1:0] commit_idx;
+  logic                  post_valid;
+  logic    [     TW-1:0] post_idx;
+  logic    [   NTRK-1:0] unlink;
+  logic                  pin_valid;
+  logic    [     TW-1:0] pin_idx;
+  logic                  unpin_valid;
+  logic    [     TW-1:0] unpin_idx;
+  logic                  rel_valid;
+  logic    [     TW-1:0] rel_idx;
+  logic    [ SLOT_W-1:0] rel_data_slot;
+  logic                  rel_old_vld;
+  logic    [ SLOT_W-1:0] rel_old_slot;
+  logic                  starve_ev;
 
   bnt_trk #(
       .NTRK(NTRK)
@@ -104,10 +104,11 @@ module tb_trk;
       .i_issue_old_slot(issue_old_slot),
       .i_beonly_valid  (beonly_valid),
       .i_beonly_idx    (beonly_idx),
-      .i_grant_valid   (grant_valid),
+      .i_grant_valid   (grant_valid && !grant_data),
       .i_grant_idx     (grant_idx),
-      .i_grant_data    (grant_data),
-      .i_grant_poison  (grant_poison),
+      .i_grantd_valid  (grant_valid && grant_data),
+      .i_grantd_idx    (grant_idx),
+      .i_grantd_poison (grant_poison),
       .i_merge_valid   (merge_valid),
       .i_merge_idx     (merge_idx),
       .i_loss_valid    (loss_valid),
@@ -160,20 +161,20 @@ module tb_trk;
 
   // reference tracker table
   trk_t m[NTRK];
-  int   mpred[NTRK];
-  int   mseq[NTRK];
-  bit   mreqd[NTRK];
-  int   mpost_cyc[NTRK];
-  int   melig[NTRK];
-  int   seq_next;
+  int mpred[NTRK];
+  int mseq[NTRK];
+  bit mreqd[NTRK];
+  int mpost_cyc[NTRK];
+  int melig[NTRK];
+  int seq_next;
   logic [LADDR_W-1:0] lines[NLINE];
 
   // link in flight: allocation one cycle back
-  bit   lk_vld;
-  int   lk_new;
-  int   lk_cand;
-  int   lk_cand_seq;
-  int   lk_cand_link;  // candidate was itself allocated one cycle earlier
+  bit lk_vld;
+  int lk_new;
+  int lk_cand;
+  int lk_cand_seq;
+  int lk_cand_link;  // candidate was itself allocated one cycle earlier
 
   // expected registered outputs
   logic [NTRK-1:0] exp_scam;
@@ -345,11 +346,13 @@ module tb_trk;
 
     // commit: ready, starved grant or cut-through
     c = -1;
-    if (g >= 0 && m[g].starved && m[g].data_done && m[g].own == OWN_PEND && chance(80)) begin
+    if (g >= 0 && !grant_data && m[g].starved && m[g].data_done && m[g].own == OWN_PEND && chance(80)) begin
       c = g;
       cov_starve++;
     end else if (wseg_done && wseg_mask == MASK_FULL && m[wseg_idx].own == OWN_HELD &&
-                 !m[wseg_idx].upg && int'(wseg_idx) != l && chance(50)) begin
+                 !m[wseg_idx].upg && int'(wseg_idx) != l && chance(
+            50
+        )) begin
       c = int'(wseg_idx);
       cov_cut++;
     end else begin
@@ -357,7 +360,7 @@ module tb_trk;
       if (chance(60)) c = pick(v);
     end
     commit_valid = c >= 0;
-    commit_idx = TW'(c);
+    commit_idx   = TW'(c);
 
     // post and unlink
     for (int i = 0; i < NTRK; i++) v[i] = m[i].act && m[i].committed && !m[i].posted;
@@ -417,22 +420,43 @@ module tb_trk;
         end
         if (m[i].act && m[i].wait_pred && mpred[i] >= 0 && dut.pred_r[i] !== TW'(mpred[i]))
           `TB_ERR($sformatf("trk %0d waits on %0d, expected %0d", i, dut.pred_r[i], mpred[i]))
-        if (cready[i] !== m_cready(i))
-          `TB_ERR($sformatf("trk %0d cready %0b", i, cready[i]))
+        if (cready[i] !== m_cready(i)) `TB_ERR($sformatf("trk %0d cready %0b", i, cready[i]))
       end
-      if (scam_match !== exp_scam) `TB_ERR($sformatf("scam match %h, expected %h", scam_match, exp_scam))
+      if (scam_match !== exp_scam)
+        `TB_ERR($sformatf("scam match %h, expected %h", scam_match, exp_scam))
       if (starve_ev !== exp_starve) `TB_ERR("starve event")
 
       // port turns and the free pool
       free_cnt = 0;
       for (int i = 0; i < NTRK; i++) if (!m[i].act) free_cnt++;
-      if (free_cnt >= 2 && !alloc_ready && !rlook_valid) `TB_ERR("allocation bubble with free trackers")
+      if (free_cnt >= 2 && !alloc_ready && !rlook_valid)
+        `TB_ERR("allocation bubble with free trackers")
       if (alloc_go && m[alloc_idx].act) `TB_ERR("allocation of an active tracker")
       alloc_wait = (alloc_valid && !alloc_ready) ? alloc_wait + 1 : 0;
       rlook_wait = (rlook_valid && !rlook_ready) ? rlook_wait + 1 : 0;
       if (rlook_wait > 3) `TB_ERR("read lookup waited more than three cycles")
       if (alloc_wait > WATCHDOG) begin
-        for (int i = 0; i < NTRK; i++) if (m[i].act && !m[i].wait_pred) $display("trk %0d own %0d upg %0b dd %0b full %0b cov %0b nd %0b oh %0b mg %0b be %0b st %0b rw %0b cm %0b po %0b ul %0b pin %0b", i, m[i].own, m[i].upg, m[i].data_done, m[i].full, m[i].covered, m[i].need_d, m[i].old_here, m[i].merged, m[i].be_only, m[i].starved, m[i].rereq_wait, m[i].committed, m[i].posted, m[i].unlinked, m[i].pinned);
+        for (int i = 0; i < NTRK; i++)
+        if (m[i].act && !m[i].wait_pred)
+          $display(
+              "trk %0d own %0d upg %0b dd %0b full %0b cov %0b nd %0b oh %0b mg %0b be %0b st %0b rw %0b cm %0b po %0b ul %0b pin %0b",
+              i,
+              m[i].own,
+              m[i].upg,
+              m[i].data_done,
+              m[i].full,
+              m[i].covered,
+              m[i].need_d,
+              m[i].old_here,
+              m[i].merged,
+              m[i].be_only,
+              m[i].starved,
+              m[i].rereq_wait,
+              m[i].committed,
+              m[i].posted,
+              m[i].unlinked,
+              m[i].pinned
+          );
         $fatal(1, "cycle %0d: allocation hung", cycle);
       end
 
@@ -443,8 +467,14 @@ module tb_trk;
         end else begin
           if (looks[0].due != cycle || rlook_hit !== looks[0].hit ||
               (looks[0].hit && rlook_idx !== TW'(looks[0].idx)))
-            `TB_ERR($sformatf("lookup hit %0b idx %0d, expected %0b %0d due %0d", rlook_hit,
-                              rlook_idx, looks[0].hit, looks[0].idx, looks[0].due))
+            `TB_ERR($sformatf(
+                    "lookup hit %0b idx %0d, expected %0b %0d due %0d",
+                    rlook_hit,
+                    rlook_idx,
+                    looks[0].hit,
+                    looks[0].idx,
+                    looks[0].due
+                    ))
           void'(looks.pop_front());
         end
       end
@@ -511,7 +541,7 @@ module tb_trk;
         end
         mreqd[issue_idx] = issue_op == REQ_OWN_D;
         if (issue_old_new) begin
-          nx[issue_idx].old_vld = 1;
+          nx[issue_idx].old_vld  = 1;
           nx[issue_idx].old_slot = issue_old_slot;
         end
       end
@@ -521,7 +551,7 @@ module tb_trk;
         nx[grant_idx].upg = 0;
         if (grant_data) begin
           nx[grant_idx].old_here = 1;
-          nx[grant_idx].opoison = grant_poison;
+          nx[grant_idx].opoison  = grant_poison;
         end
       end
       if (merge_valid) nx[merge_idx].merged = 1;
