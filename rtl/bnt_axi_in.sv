@@ -237,9 +237,8 @@ module bnt_axi_in
   assign {aq_addr, aq_len, aq_size, aq_burst, aq_tag} = aq_data;
 
   bnt_axi_split #(
-      .SPLIT_FIXED(1'b1),
-      .TAG_W      (WTAG_W),
-      .BEAT_W     (OFFS_W)
+      .TAG_W (WTAG_W),
+      .BEAT_W(OFFS_W)
   ) u_split (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -155,9 +155,8 @@ module bnt_axi_rpath
 
   // one line request per run of beats on one line
   bnt_axi_split #(
-      .SPLIT_FIXED(1'b0),
-      .TAG_W      (ID_W),
-      .BEAT_W     (LEN_W)
+      .TAG_W (ID_W),
+      .BEAT_W(LEN_W)
   ) u_split (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -1,8 +1,7 @@
 module bnt_axi_split
   import bnt_pkg::*;
 #(
-    parameter bit SPLIT_FIXED = 1'b1,
-    parameter int TAG_W = 1,
+    parameter int TAG_W  = 1,
     parameter int BEAT_W = LEN_W
 ) (
     input logic i_clk,
@@ -111,13 +110,7 @@ module bnt_axi_split
     first_rem_m1 = '0;
     first_lbm1 = line_beats_m1;
     if (is_fixed) begin
-      first_lbm1 = '0;
-      if (SPLIT_FIXED) begin
-        first_beats = '0;
-        first_cov = fixed_cov;
-        first_last = i_burst_len == '0;
-        first_rem_m1 = i_burst_len - 1'b1;
-      end
+      first_cov = fixed_cov;
     end else if (is_wrap && wrap_small) begin
       first_cov = wrap_bytes_m1 == WRAP_LINE;
     end else if (i_burst_len > to_end_len) begin
@@ -136,7 +129,7 @@ module bnt_axi_split
   assign step_last = cur_rem_m1_r <= lbm1_len;
   assign step_beats = step_full ? BEAT_W'(cur_lbm1_r) : BEAT_W'(cur_rem_m1_r);
   assign step_rem_m1 = cur_rem_m1_r - lbm1_len - 1'b1;
-  assign step_cov = (cur_type_r == BURST_FIXED) ? cur_cov_r : step_full;
+  assign step_cov = step_full;
   assign laddr_inc = cur_laddr_r + 1'b1;
   assign wrap_low = (cur_laddr_r[WRAP_W-1:0] & ~cur_lmask_r) | (laddr_inc[WRAP_W-1:0] & cur_lmask_r);
 

@@ -417,7 +417,7 @@ module tb_axi_split;
     core  = user[AWUSER_STASH] ? user[AWUSER_CORE_LSB+:CORE_W] : wcore;
   endfunction
 
-  // segments of a write burst: runs of beats on one line, one a beat for FIXED
+  // segments of a write burst: runs of beats on one line
   function automatic void add_segments(int b);
     logic [63:0] a;
     logic [LADDR_W-1:0] line;
@@ -429,7 +429,7 @@ module tb_axi_split;
     for (int n = 0; n <= wb[b].len; n++) begin
       a = beat_addr(wb[b].addr, wb[b].size, wb[b].len, wb[b].btype, n);
       line = a[63:6];
-      if (n == 0 || wb[b].btype == int'(BURST_FIXED) || line != s.laddr) begin
+      if (n == 0 || line != s.laddr) begin
         if (n != 0) begin
           s.covered = span == ALL_LANES;
           ws.push_back(s);
@@ -536,8 +536,9 @@ module tb_axi_split;
       q.len  = lens[rnd()%4];
       q.addr = q.addr & ~(nb - 1);
     end
-    if (q.btype == int'(BURST_FIXED) && q.len > 31 && !chance(10)) begin
-      q.len = urange(0, 31);
+    // axi4 limits fixed bursts to 16 beats
+    if (q.btype == int'(BURST_FIXED) && q.len > 15) begin
+      q.len = urange(0, 15);
     end
     return q;
   endfunction
