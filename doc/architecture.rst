@@ -338,9 +338,10 @@ snoop response handshake, and either holds no ownership and has no request outst
 needs an upgrade. The opcode follows these rules:
 
 * A covered line requests OWN.
-* A line that is not covered requests OWN_D and reserves an old-data slot when the request is
-  issued. bnt_buf offers an old-data slot only while more than W_SLOT_RESERVE slots stay
-  free.
+* A line that is not covered requests OWN_D once its segment data is written, and reserves an
+  old-data slot when the request is issued. Asking only after the data is written means every
+  old-data slot belongs to a line that can finish without more W, so W and old data cannot
+  hold each other's slots.
 * A covered line that holds ownership, is not starved and is not committed, and whose mask
   turns out partial, sends OWN_D while it holds the line (upg).
 * A line that needs old data and cannot have an old-data slot requests OWN, or gives up its
@@ -464,10 +465,12 @@ Poison is kept per slot.
 Slots are taken from one free pool under these rules:
 
 * A data slot is taken at a segment's first W beat (o_wslot).
-* An old-data slot is taken when an OWN_D is issued (o_oslot), and is offered only while more
-  than W_SLOT_RESERVE slots stay free.
+* A data slot is offered only while more than OLD_SLOT_RESERVE slots stay free, so lines that
+  hold their data can always take an old-data slot.
+* An old-data slot is taken when an OWN_D is issued (o_oslot). It is offered while more than
+  two slots are free.
 * A read slot is taken when an RD_ONCE is issued (o_rslot), and at most NUM_RD slots are held
-  by reads.
+  by reads. A read slot, like a data slot, leaves OLD_SLOT_RESERVE slots free.
 * Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a
   read slot.
 

@@ -118,8 +118,8 @@ The covering tests are top-level tests of the harness. The protocol models are r
        cycles of residency carry 0.60 lines per cycle.
      - major
      - Slots are separate from trackers. A data slot is taken at a segment's first beat, an
-       old-data slot when OWN_D is sent and only while more than W_SLOT_RESERVE slots stay
-       free, and a read slot when RD_ONCE is sent. A head without an old-data slot requests
+       old-data slot when OWN_D is sent after the line's data is written, and a read slot when
+       RD_ONCE is sent. W and reads leave OLD_SLOT_RESERVE slots for old data. A head without an old-data slot requests
        OWN and is written as WB with byte enables.
      - t_dr11 (not yet run)
    * - SR1

@@ -45,9 +45,9 @@ design must also work at NTRK = 4 and NCHAIN = 2, the size for formal proofs.
    * - CQ_DEPTH
      - 32
      - Commit queue entries.
-   * - W_SLOT_RESERVE
+   * - OLD_SLOT_RESERVE
      - 16
-     - Free slots kept for W data when an old-data slot is taken.
+     - Free slots that W data and reads leave for old data.
    * - AGE_LIMIT
      - 32
      - Cycles after which a waiting merge or buffer read for R takes priority.

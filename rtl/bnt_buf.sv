@@ -67,11 +67,14 @@ module bnt_buf
   localparam logic [RCNT_W-1:0] RD_MAX = RCNT_W'(NUM_RD);
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
 
-  // Old-data and read offers hold their slot only above this count, which
-  // covers both being taken in one cycle and returns them before W needs them.
-  localparam logic [CNT_W-1:0] OFFER_MIN = CNT_W'(W_SLOT_RESERVE + 2);
+  // W leaves OLD_SLOT_RESERVE slots for old data, so lines that hold their data can always
+  // take an old-data slot; reads leave the same reserve. The old-data offer keeps two slots
+  // back because the data and read offers can be taken in the same cycle.
+  localparam logic [CNT_W-1:0] DATA_MIN = CNT_W'(OLD_SLOT_RESERVE);
+  localparam logic [CNT_W-1:0] READ_MIN = CNT_W'(OLD_SLOT_RESERVE + 2);
+  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(2);
 
-  if (NSLOT > (1 << SLOT_W) || W_SLOT_RESERVE < 3 || NSLOT <= W_SLOT_RESERVE + 2)
+  if (NSLOT > (1 << SLOT_W) || OLD_SLOT_RESERVE < 3 || NSLOT <= OLD_SLOT_RESERVE + 2)
   begin : g_param_check
     $error("bnt_buf: slot count and reserve do not fit");
   end
@@ -127,7 +130,9 @@ module bnt_buf
   logic              read_offer_vld_r;
   logic [SLOT_W-1:0] read_offer_idx_r;
 
-  logic              above_min;
+  logic              above_data;
+  logic              above_read;
+  logic              above_old;
   logic [ NSLOT-1:0] pick_low;
   logic [ NSLOT-1:0] pick_second;
   logic [ NSLOT-1:0] pick_high;
@@ -147,22 +152,24 @@ module bnt_buf
   assign pick_low = free_r & ~(fill_up(free_r) << 1);
   assign pick_second = (free_r & ~pick_low) & ~(fill_up(free_r & ~pick_low) << 1);
   assign pick_high = free_r & ~(fill_down(free_r) >> 1);
-  assign above_min = (free_cnt_r > OFFER_MIN);
+  assign above_data = (free_cnt_r > DATA_MIN);
+  assign above_read = (free_cnt_r > READ_MIN);
+  assign above_old = (free_cnt_r > OLD_MIN);
 
   // offers
-  assign o_wslot_vld = data_offer_vld_r;
+  assign o_wslot_vld = data_offer_vld_r && above_data;
   assign o_wslot_idx = data_offer_idx_r;
-  assign o_oslot_vld = old_offer_vld_r && above_min;
+  assign o_oslot_vld = old_offer_vld_r && above_old;
   assign o_oslot_idx = old_offer_idx_r;
-  assign o_rslot_vld = read_offer_vld_r && above_min && (rd_held_r < RD_MAX);
+  assign o_rslot_vld = read_offer_vld_r && above_read && (rd_held_r < RD_MAX);
   assign o_rslot_idx = read_offer_idx_r;
 
   // refills and returns
   assign data_offer_load = (!data_offer_vld_r || i_wslot_take) && any_free;
-  assign old_offer_load = (!old_offer_vld_r || i_oslot_take) && above_min;
-  assign read_offer_load = (!read_offer_vld_r || i_rslot_take) && above_min;
-  assign old_offer_return = old_offer_vld_r && !above_min;
-  assign read_offer_return = read_offer_vld_r && !above_min;
+  assign old_offer_load = (!old_offer_vld_r || i_oslot_take) && above_old;
+  assign read_offer_load = (!read_offer_vld_r || i_rslot_take) && above_read;
+  assign old_offer_return = old_offer_vld_r && !above_old;
+  assign read_offer_return = read_offer_vld_r && !above_read;
 
   assign free_clr = (data_offer_load ? pick_low : '0) | (old_offer_load ? pick_second : '0) |
       (read_offer_load ? pick_high : '0);
@@ -635,11 +642,11 @@ module bnt_buf
   a_read_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_held_r <= RD_MAX);
   a_oslot_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_oslot_take |-> free_cnt_r > CNT_W'(W_SLOT_RESERVE + 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_oslot_take |-> free_cnt_r > OLD_MIN);
+  a_wslot_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wslot_take |-> free_cnt_r > DATA_MIN);
   a_rslot_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rslot_take |-> free_cnt_r > CNT_W'(W_SLOT_RESERVE + 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rslot_take |-> free_cnt_r > READ_MIN);
 
   // port arbitration
   a_read_onehot :

@@ -35,7 +35,7 @@ package bnt_pkg;
   localparam int NUM_BURST = 64;
   localparam int NUM_WIN = 8;
   localparam int CQ_DEPTH = 32;
-  localparam int W_SLOT_RESERVE = 16;
+  localparam int OLD_SLOT_RESERVE = 16;
   localparam int AGE_LIMIT = 32;
 
   localparam int CHAIN_W = $clog2(NUM_CHAIN);

@@ -183,8 +183,10 @@ module bnt_req
           !i_trk[i].starved;
 
       kind_own[i] = norm_ok[i] && !want_d[i];
-      kind_ownd[i] = norm_ok[i] && want_d[i] && slot_ok[i];
-      kind_fall[i] = norm_ok[i] && want_d[i] && !slot_ok[i] && i_head[i];
+      // old data is asked for once the line's own data is written, so every old-data slot
+      // belongs to a line that can finish without more W
+      kind_ownd[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && slot_ok[i];
+      kind_fall[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && !slot_ok[i] && i_head[i];
       kind_upg[i] = upg_ok[i] && slot_ok[i];
       kind_give[i] = upg_ok[i] && !slot_ok[i] && i_head[i];
       kind_starve[i] = base_ok[i] && (i_trk[i].own == OWN_IDLE) && i_trk[i].starved &&
