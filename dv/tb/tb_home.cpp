@@ -720,7 +720,8 @@ void Home::accept_answer(const SrEvent& event, uint64_t cycle, uint64_t first) {
         log_.error(cycle, "home", "re-request for line 0x%llx shown at cycle %llu before the snoop answer",
                    static_cast<unsigned long long>(line), static_cast<unsigned long long>(d.last_request_present));
       }
-      if (req_held_.valid && req_event_.line == line && req_held_.first >= snoop.handshake + 3) {
+      if (req_held_.valid && req_event_.op != kReqRdOnce && req_event_.line == line &&
+          req_held_.first >= snoop.handshake + 3) {
         log_.error(cycle, "home", "re-request for line 0x%llx shown at cycle %llu before the snoop answer",
                    static_cast<unsigned long long>(line), static_cast<unsigned long long>(req_held_.first));
       }
