@@ -36,10 +36,22 @@ module bnt_fifo #(
   assign o_count = count_r;
   assign o_in_ready = !o_full;
   assign o_out_valid = !o_empty;
-  assign o_out_data = mem_r[rptr_r];
+  // a depth that is not a power of two reads only the entries that exist
+  if (DEPTH == (1 << PTR_W)) begin : g_read_pow2
+    assign o_out_data = mem_r[rptr_r];
+  end else begin : g_read_any
+    always_comb begin
+      o_out_data = mem_r[0];
+      for (int e = 1; e < DEPTH; e++) begin
+        if (rptr_r == PTR_W'(e)) begin
+          o_out_data = mem_r[e];
+        end
+      end
+    end
+  end
 
   assign push = i_in_valid && o_in_ready;
-  assign pop = o_out_valid && i_out_ready;
+  assign pop  = o_out_valid && i_out_ready;
 
   // pointers and count
   always_ff @(posedge i_clk) begin
