@@ -468,7 +468,7 @@ Slots are taken from one free pool under these rules:
 * A data slot is offered only while more than OLD_SLOT_RESERVE slots stay free, so lines that
   hold their data can always take an old-data slot.
 * An old-data slot is taken when an OWN_D is issued (o_oslot). It is offered while more than
-  two slots are free.
+  five slots are free, counting the three offers, so its pick never meets another offer's.
 * A read slot is taken when an RD_ONCE is issued (o_rslot), and at most NUM_RD slots are held
   by reads. A read slot, like a data slot, leaves OLD_SLOT_RESERVE slots free.
 * Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a

@@ -68,11 +68,12 @@ module bnt_buf
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
 
   // W leaves OLD_SLOT_RESERVE slots for old data, so lines that hold their data can always
-  // take an old-data slot; reads leave the same reserve. The old-data offer keeps two slots
-  // back because the data and read offers can be taken in the same cycle.
+  // take an old-data slot; reads leave the same reserve. The count includes the three offers,
+  // and an old-data offer loads the second free slot of the vector, so it needs more than
+  // five to find one that no other offer takes in the same cycle.
   localparam logic [CNT_W-1:0] DATA_MIN = CNT_W'(OLD_SLOT_RESERVE);
   localparam logic [CNT_W-1:0] READ_MIN = CNT_W'(OLD_SLOT_RESERVE + 2);
-  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(2);
+  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(5);
 
   if (NSLOT > (1 << SLOT_W) || OLD_SLOT_RESERVE < 3 || NSLOT <= OLD_SLOT_RESERVE + 2)
   begin : g_param_check
