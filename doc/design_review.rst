@@ -31,7 +31,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A tail flag per line, with a new tracker linked to the tail only. The CAM forwards
        allocations still in its stages. The predecessor's identity is checked when the link
        is made. An assertion allows at most one tracker per line requesting or owning.
-     - t_dr1, make model (not yet run)
+     - t_dr1 and the tracker unit testbench (pass, make test); make model (passes)
    * - DR2
      - A snoop looks a line up and the line commits before the snoop decides, yet the snoop
        answers INV, so the agent takes the line and the queued WB overwrites it. A snoop
@@ -40,7 +40,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - critical
      - The decision stage reads live tracker state with a same-cycle grant applied first. A
        snoop hit blocks that tracker's commit in the decision cycle.
-     - t_dr2, make model (not yet run)
+     - t_dr2 (passes, make test); make model (passes)
    * - DR3
      - The home accepts an INV after the bridge's re-request for the same line, grants the
        line while its directory still names the bridge, and then gives it to the agent, so
@@ -51,7 +51,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
        line's messages across the request, write-data and snoop-response channels, and a
        WB_PEND is completed by the write in either order. A line posted before the snoop
        decides answers MISS.
-     - t_dr3, make model (not yet run)
+     - t_dr3 (passes, make test); make model (passes)
    * - DR4
      - A partial line loses ownership after its merge, an agent writes other bytes, and the
        line commits its stale merged bytes over them after the next grant. Under a hammering
@@ -61,7 +61,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A loss clears the merge. A starved line requests OWN and is written as WB with byte
        enables unless its mask is full. It has a reserved commit-queue entry and commits in
        its grant's cycle, so a snoop in that cycle answers WB_PEND.
-     - t_dr4, make model (not yet run)
+     - t_dr4 (passes, make test); make model (passes)
    * - DR5
      - A 100-byte packet at 0x1000 in two full-width beats. The second line is covered by
        address, takes OWN and then has strobe holes, so every packet tail is written as a
@@ -70,7 +70,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A covered line requests OWN at once. If its strobes leave holes, it sends OWN_D while
        it holds the line (an upgrade), and it is merged and can be stashed. This replaces
        the first fix, in which the last line waited for its strobes (see SR5).
-     - t_dr5 (not yet run)
+     - t_dr5 (passes, make test)
    * - DR6
      - ID 3 writes a line with strobe holes, which commits and waits in the commit queue. A
        read on ID 3 to the line sends RD_ONCE, the home serves it before the WB, and the read
@@ -78,7 +78,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - A read line whose tracker is committed and unposted but not whole waits until it
        posts. The home snoops the bridge for an RD_ONCE to a line the bridge holds.
-     - t_dr6 (not yet run)
+     - t_dr6 (passes, make test)
    * - DR7
      - GRANT_D brings poisoned data, the merge copies it, and the line is written as a clean
        whole WB. INV_DATA has no poison field for poisoned old data.
@@ -86,7 +86,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - Old-data poison carries into a merged line, which is written with poison and never
        stashed. The snoop response and the write data carry poison. B is SLVERR only for
        poison on a W beat.
-     - t_dr7 (not yet run)
+     - t_dr7 (passes, make test)
    * - DR8
      - A registered snoop input, two CAM stages, a rules stage and a registered response give
        a MISS in 4 cycles against 3. Misses and hits at different latencies collide on the
@@ -94,7 +94,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - One fixed 3-cycle pipeline for every answer, with the CAM compare taken straight from
        the port in the handshake cycle.
-     - t_dr8 (not yet run)
+     - t_dr8 (passes, make test)
    * - DR9
      - Commit selection as a 128-way round-robin followed by the token hand-off through a
        128-to-1 mux needs 2.3 to 2.9 ns against the 2.353 ns clock. Splitting it over two
@@ -103,7 +103,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A registered head-ready flag and a prefetched next head per chain, a 16-way strict
        arbiter, and a separate pipelined arbiter for relaxed lines used when no head is
        ready.
-     - t_dr9, make synth (not yet run)
+     - t_dr9 (passes, make test); timing in make synth
    * - DR10
      - The last beat, buffer write, commit, buffer read, macro output and registered
        WR_STASH take 5 cycles against 4, and every port conflict adds one.
@@ -111,7 +111,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - Cut-through. A ready head that finds the commit queue empty commits on its last beat
        and sends WR_STASH from the W staging register while the buffer is written in
        parallel. W writes rank above merge copies.
-     - t_dr10 (not yet run)
+     - t_dr10 (passes, make test)
    * - DR11
      - With the slot index equal to the tracker index, one-line writes at offset 32 touch two
        partial lines each and use 4 slots, which leaves 64 usable trackers. 56 trackers at 93
@@ -121,7 +121,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
        old-data slot when OWN_D is sent after the line's data is written, and a read slot when
        RD_ONCE is sent. W and reads leave OLD_SLOT_RESERVE slots for old data. A head without an old-data slot requests
        OWN and is written as WB with byte enables.
-     - t_dr11 (not yet run)
+     - t_dr11 (fails, listed in the known issues)
    * - SR1
      - A line answers a snoop with WB_PEND, posts and is released, and its same-line
        successor sends OWN. The home accepts the OWN while the WB_PEND is still waiting on
@@ -130,7 +130,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - critical
      - The home holds a request accepted while a snoop of the bridge is open on the same line
        until the snoop's answer is handled, and the answer may pass the request.
-     - t_sr1, make model (not yet run)
+     - t_sr1 (passes, make test); make model (passes)
    * - SR2
      - Commit selection uses a registered ready flag. A loss in cycle t clears the tracker's
        ownership, but the flag still shows it ready in cycle t+1, so the line commits without
@@ -139,7 +139,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A tracker commits in a cycle only if its live ready signal is set and no snoop blocks
        it in that cycle, except a starved line in its grant's cycle. A loss clears the ready
        signal from the next cycle.
-     - t_sr2, make model (not yet run)
+     - t_sr2 (passes, make test); make model (passes)
    * - SR3
      - Under continuous W traffic the buffer's write port always serves W segments and its
        read port always serves commits, so merge copies and buffer reads for R wait without
@@ -147,7 +147,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - A merge copy or R buffer read that has waited AGE_LIMIT cycles takes the read port
        ahead of commit reads, and an aged merge takes the write port ahead of W segments.
-     - t_sr3 (not yet run)
+     - t_sr3 (passes, make test)
    * - SR4
      - With one starved request allowed in the whole bridge, an agent polling descriptors of
        several streams starves lines in several chains, and they request one at a time, so
@@ -155,7 +155,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - One starved request per chain may be in flight, each with its own reserved
        commit-queue entry.
-     - t_sr4 (not yet run)
+     - t_sr4 (passes, make test)
    * - SR5
      - Under the first DR5 fix the last line of every burst requests ownership only after its
        last beat, so it cannot hold ownership when that beat arrives and never cuts through.
@@ -163,11 +163,11 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - Every covered line requests OWN at once. A covered line with strobe holes upgrades
        with OWN_D, which the home answers from memory without snooping.
-     - t_sr5 (not yet run)
+     - t_sr5 (passes, make test)
    * - SR6
      - A poisoned line at the home receives a WB with byte enables and poison clear, and the
        home clears the line's poison although most of its bytes are still the poisoned ones.
      - critical
      - The home keeps the stored poison on a WB without all 64 byte enables and with poison
        clear. Only a write of all 64 bytes with poison clear clears it.
-     - t_sr6 (not yet run)
+     - t_sr6 (passes, make test)

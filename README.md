@@ -1,0 +1,108 @@
+# Benitoite-IOCB
+
+Benitoite-IOCB (`bnt_iocb`) is a 512-bit I/O-coherent bridge for the host side of a NIC. Two
+receive pipes write over AXI4. Every write is split into 64-byte lines, and every line takes
+one of 128 trackers that asks the host's coherent port for ownership as soon as the line's
+address is known. Sixteen ordering chains, one token each, let a line become visible only
+after every earlier line of its AXI ID, so a descriptor is never seen before its data. A
+line can be written as a stash request into a chosen core's L2, cut through from the W path
+when its ownership is already held. Snoops are looked up in a CAM port of their own and are
+answered in a fixed three cycles. Registers are on APB.
+
+```
+                 +---------------------------- bnt_iocb -----------------------------+
+  AXI4 AW/W/B -->| bnt_axi_in  --seg-->  bnt_trk  <--events-->  bnt_req  ------------>|--> request
+  AXI4 AR/R  <-->|  split, W staging,    128 trackers           OWN, OWN_D,          |<-- response
+                 |  B, R, chains         2-stage line CAM       RD_ONCE, grants <----|<-- read data
+                 |      |                  |       ^                                 |
+                 |      v                  v       |                                 |
+                 |   bnt_buf  <------   bnt_ord  --+--> commit queue, WB/WR_STASH -->|--> write data
+                 |   128 x 64 B slots   chains, tokens                               |
+                 |   (9 reg-file        cut-through                                  |
+                 |    macros)  <------  bnt_snp  <-- CAM snoop port <----------------|<-- snoop
+                 |      ^               3-cycle answers ---------------------------->|--> snoop response
+                 |      +-------------  bnt_rd   reads from the buffer or RD_ONCE    |
+  APB        <-->|   bnt_csr: ID, control, 8 stash windows, counters, interrupts     |--> o_irq
+                 +-------------------------------------------------------------------+
+```
+
+## Features
+
+- AXI4 slave, 512-bit data, 64-bit address, 6-bit ID. INCR (also across 4 KiB), WRAP and
+  FIXED bursts at every size and alignment. AWUSER carries stash enable, target core and
+  relaxed ordering; WUSER carries poison per beat.
+- Coherent host port with request, write-data, snoop, snoop-response, response and
+  read-data channels, defined in [doc/interface.rst](doc/interface.rst).
+- Ownership requested ahead of commit, up to 128 lines in flight, with retry after a loss
+  and a starvation rule that bounds the commit time under a hammering agent.
+- Per-ID ordering chains with relaxed lines, one commit a cycle, and cut-through stash
+  requests from the W staging register.
+- Partial lines merged with old data from the home; poison carried per line.
+- Reads served from a committed line still in the buffer, otherwise sent as RD_ONCE, held
+  behind earlier writes of the same ID.
+- APB registers with stash steering windows, 64-bit event counters and interrupts. The C
+  header is [sw/bnt_iocb_regs.h](sw/bnt_iocb_regs.h).
+
+## Documents
+
+| document | contents |
+| --- | --- |
+| [doc/interface.rst](doc/interface.rst) | ports, host-port protocol, ordering, registers, errors, performance |
+| [doc/architecture.rst](doc/architecture.rst) | units, the signals between them, pipelines, slot pool, buffer ports |
+| [doc/models.rst](doc/models.rst) | the two protocol models and what they check |
+| [doc/design_review.rst](doc/design_review.rst) | faults found in the plan, their fixes and covering tests |
+| [tools/README.rst](tools/README.rst) | the tool flow: which tool runs each step, and versions |
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | SystemVerilog, `bnt_iocb.f` (design) and `bnt_iocb_sim.f` (adds the register-file macro model) |
+| `dv/unit/` | unit testbenches of the splitter, tracker table, ordering and snoop units |
+| `dv/tb/`, `dv/refmodel/` | top-level C++ harness and the transaction-level reference model |
+| `dv/model/` | rumur models of the host-port protocol and the tracker pipeline |
+| `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
+| `dv/tests/cases/` | directed cases written by the project |
+| `syn/` | timing constraints |
+| `tools/` | make include and scripts of the in-house tool flow |
+
+## Building and testing
+
+`.ci/run` installs what it needs and runs `make lint`, `make test`, `make elab` and
+`make mutants-ci`. The test command is:
+
+```
+make test
+```
+
+It runs the unit testbenches (three seeds each), the reference model's self-tests, a compile
+of the register header and the top-level harness list (`dv/tb/tests.list`), and closes with
+`N passed, M failed`. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still run
+and are reported, but do not fail the target. Other targets: `make synth` (full-size
+synthesis and timing), `make model` (protocol models, outside CI), `make -C dv/tb full`
+(requirement-size runs) and `make -C dv/tb sweep` (line rate against home latency).
+
+## Measured results
+
+| figure | required | measured | make target |
+| --- | --- | --- | --- |
+| line rate, 100,000 aligned 4-16 line bursts, 16 IDs, 80-cycle home, no snoops | >= 0.93 lines/cycle | 0.999 | `make -C dv/tb full` (t_line_rate) |
+| line rate, as above with 5% of lines snooped | >= 0.80 lines/cycle | 0.941 | `make -C dv/tb full` (t_line_rate_snoop) |
+| snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 for every answer | `make test` (t_snoop_wait, t_dr8) |
+| stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
+| commit time under a hammering agent, L = 80 | specification's bound, 849 + 33 cycles | 299 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
+| descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
+
+Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
+
+| home latency L (cycles) | 20 | 40 | 80 | 120 | 160 |
+| --- | --- | --- | --- | --- | --- |
+| lines per cycle | 0.998 | 0.997 | 0.995 | 0.949 | 0.731 |
+
+Synthesis at 425 MHz (2.353 ns), ASAP7 slow corner, before placement (`make synth`): see
+the synthesis section below.
+
+## Known issues
+
+The list is [dv/known_issues.txt](dv/known_issues.txt), a line and a reason each, covering
+failing tests, missed targets and parts not built yet.
