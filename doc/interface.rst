@@ -577,7 +577,9 @@ The bridge sends requests under these rules:
 
 * A write line whose segment is covered requests OWN as soon as its tracker is allocated and
   any earlier tracker of the same line has been released. A line that is not covered requests
-  OWN_D, for which it must first reserve an old-data slot.
+  OWN_D once its segment's W beats have been taken, and must first reserve an old-data slot.
+  Waiting for the data means that every old-data slot is held by a line that can finish
+  without more W.
 * A covered line whose strobes turn out to leave holes, that holds ownership, is not starved
   and is not committed, sends OWN_D while it holds the line (an upgrade). The home answers it
   with GRANT_D.
