@@ -67,6 +67,10 @@ module bnt_axi_btab
   logic [NUM_BURST-1:0] alloc_hit;
   logic [NUM_BURST-1:0] split_nxt;
   logic [LCNT_W-1:0] ucnt_nxt[NUM_BURST];
+  logic [LCNT_W-1:0] ucnt_keep[NUM_BURST];
+  logic [LCNT_W-1:0] ucnt_less[NUM_BURST];
+  logic [NUM_BURST-1:0] commit_hit;
+  logic [NUM_BURST-1:0] cdone_nxt;
   logic [LCNT_W-1:0] pcnt_nxt[NUM_BURST];
 
   logic [NUM_BURST-1:0] cand;
@@ -89,12 +93,16 @@ module bnt_axi_btab
   end
 
   // entry update
+  // Both commit outcomes are counted ahead, because the commit burst arrives late.
   always_comb begin
     for (int b = 0; b < NUM_BURST; b++) begin
       alloc_hit[b] = i_alloc_valid && (i_alloc_burst == BURST_W'(b));
       split_nxt[b] = split_r[b] || (alloc_hit[b] && i_alloc_last);
-      ucnt_nxt[b] = ucnt_r[b] + LCNT_W'(alloc_hit[b])
-          - LCNT_W'(i_commit_valid && (i_commit_burst == BURST_W'(b)));
+      ucnt_keep[b] = ucnt_r[b] + LCNT_W'(alloc_hit[b]);
+      ucnt_less[b] = ucnt_keep[b] - LCNT_W'(1);
+      commit_hit[b] = i_commit_valid && (i_commit_burst == BURST_W'(b));
+      ucnt_nxt[b] = commit_hit[b] ? ucnt_less[b] : ucnt_keep[b];
+      cdone_nxt[b] = split_nxt[b] && (commit_hit[b] ? (ucnt_less[b] == '0) : (ucnt_keep[b] == '0));
       pcnt_nxt[b] = pcnt_r[b] + LCNT_W'(alloc_hit[b])
           - LCNT_W'(i_post_valid && (i_post_burst == BURST_W'(b)));
     end
@@ -133,7 +141,7 @@ module bnt_axi_btab
           split_r[b] <= split_nxt[b];
           ucnt_r[b]  <= ucnt_nxt[b];
           pcnt_r[b]  <= pcnt_nxt[b];
-          cdone_r[b] <= split_nxt[b] && (ucnt_nxt[b] == '0);
+          cdone_r[b] <= cdone_nxt[b];
           pdone_r[b] <= split_nxt[b] && (pcnt_nxt[b] == '0);
           if (i_poison_valid && (i_poison_burst == BURST_W'(b))) begin
             poison_r[b] <= 1'b1;

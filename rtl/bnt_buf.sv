@@ -284,7 +284,7 @@ module bnt_buf
   logic              rd_en;
   logic [SLOT_W-1:0] rd_slot;
   logic [SLOT_W-1:0] rd_mask_slot;
-  logic              rpoison_r;
+  logic              rpoison;
 
   // write port
   logic              wseg_wr;
@@ -374,7 +374,7 @@ module bnt_buf
   assign s2_aged = (s2_age_r == AGE_MAX);
   assign merge_data = s2_held_r ? s2_data_r : ram_rdata;
   assign merge_be = ~(s2_held_r ? s2_mask_r : ram_rmask);
-  assign merge_poison = s2_held_r ? s2_poison_r : rpoison_r;
+  assign merge_poison = s2_held_r ? s2_poison_r : rpoison;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -404,7 +404,7 @@ module bnt_buf
     if (s2_vld_r && !s2_held_r) begin
       s2_data_r   <= ram_rdata;
       s2_mask_r   <= ram_rmask;
-      s2_poison_r <= rpoison_r;
+      s2_poison_r <= rpoison;
     end
   end
 
@@ -514,7 +514,16 @@ module bnt_buf
   );
 
   // poison bits
+  // Each write source is decoded on its own so the late merge decision only gates old
+  // poison. A merge write never shares a cycle with an inbound or W segment write.
   logic [NSLOT-1:0] take_vec;
+  logic [NSLOT-1:0] ind_vec;
+  logic [NSLOT-1:0] wseg_vec;
+  logic [NSLOT-1:0] merge_vec;
+
+  assign ind_vec   = i_ind_valid ? decode(i_ind_slot) : '0;
+  assign wseg_vec  = wseg_wr ? decode(i_wseg_slot) : '0;
+  assign merge_vec = merge_wr ? decode(s2_slot_r) : '0;
 
   always_comb begin
     take_vec = '0;
@@ -538,42 +547,33 @@ module bnt_buf
         if (take_vec[s]) begin
           poison_r[s] <= 1'b0;
           old_poison_r[s] <= 1'b0;
-        end else if (wr_en && (wr_slot == SLOT_W'(s))) begin
-          if (merge_wr) begin
-            old_poison_r[s] <= merge_poison;
-          end else begin
-            poison_r[s] <= i_ind_valid ? i_ind_poison : i_wseg_poison;
-          end
+        end else if (ind_vec[s]) begin
+          poison_r[s] <= i_ind_poison;
+        end else if (wseg_vec[s]) begin
+          poison_r[s] <= i_wseg_poison;
+        end else if (merge_vec[s]) begin
+          old_poison_r[s] <= merge_poison;
         end
       end
     end
   end
 
-  // read poison, with the same-cycle write applied
-  logic rd_poison;
-  logic rd_old_poison;
-
-  always_comb begin
-    rd_poison = poison_r[rd_slot];
-    rd_old_poison = old_poison_r[rd_slot];
-    if (wr_en && (wr_slot == rd_slot)) begin
-      if (merge_wr) begin
-        rd_old_poison = merge_poison;
-      end else begin
-        rd_poison = i_ind_valid ? i_ind_poison : i_wseg_poison;
-      end
-    end
-  end
+  // read poison
+  // The slot is looked up from the registered read address in the data cycle. The
+  // registers then hold any write of the read cycle, as the ram does.
+  logic [SLOT_W-1:0] rd_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (rd_en) begin
-      rpoison_r <= rd_poison || rd_old_poison;
+      rd_slot_r <= rd_slot;
     end
   end
 
+  assign rpoison   = poison_r[rd_slot_r] || old_poison_r[rd_slot_r];
+
   assign o_rdata   = ram_rdata;
   assign o_rmask   = ram_rmask;
-  assign o_rpoison = rpoison_r;
+  assign o_rpoison = rpoison;
 
   // unused tracker fields
   logic unused_trk;

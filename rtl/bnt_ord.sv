@@ -100,6 +100,9 @@ module bnt_ord
   logic [   NTRK-1:0] rlx_onehot;
 
   // starved grant and cut-through
+  logic [ NCHAIN-1:0] head_starve_rdy;
+  logic [ NCHAIN-1:0] starve_take;
+  logic [BURST_W-1:0] starve_burst;
   logic               starve_sel;
   logic               cut_ok;
   logic               cut_sel;
@@ -201,8 +204,22 @@ module bnt_ord
   end
 
   // starved head at its grant goes first
-  assign starve_sel = i_grant_valid && i_trk[i_grant_idx].starved && o_head[i_grant_idx] &&
-      i_trk[i_grant_idx].data_done && (i_trk[i_grant_idx].full || i_trk[i_grant_idx].be_only);
+  // The grant index is only compared with each chain head, because the grant arrives late
+  // in the cycle. The head's own state comes from registers.
+  always_comb begin
+    starve_burst = '0;
+    for (int c = 0; c < NCHAIN; c++) begin
+      head_starve_rdy[c] = head_vld[c] && !committed[head_idx[c]] &&
+          i_trk[head_idx[c]].starved && i_trk[head_idx[c]].data_done &&
+          (i_trk[head_idx[c]].full || i_trk[head_idx[c]].be_only);
+      starve_take[c] = i_grant_valid && head_starve_rdy[c] && (head_idx[c] == i_grant_idx);
+      if (starve_take[c]) begin
+        starve_burst = starve_burst | i_trk[head_idx[c]].burst;
+      end
+    end
+  end
+
+  assign starve_sel = |starve_take;
 
   // cut-through of a whole head line on its segment write
   assign cut_ok = i_wseg_done && o_head[i_wseg_idx] && (i_trk[i_wseg_idx].own == OWN_HELD) &&
@@ -231,7 +248,7 @@ module bnt_ord
       o_commit_burst[b] = |(burst_bit[b] & rlx_onehot);
     end
     if (starve_sel) begin
-      o_commit_burst = i_trk[i_grant_idx].burst;
+      o_commit_burst = starve_burst;
     end else if (cut_sel) begin
       o_commit_burst = i_trk[i_wseg_idx].burst;
     end else if (strict_sel) begin
@@ -242,11 +259,10 @@ module bnt_ord
   // chain heads that move with this commit
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
-      take[c] = head_vld[c] && (
-          (starve_sel && (head_idx[c] == i_grant_idx)) ||
+      take[c] = starve_take[c] || (head_vld[c] && (
           (cut_sel && (head_idx[c] == i_wseg_idx)) ||
           (strict_sel && strict_gnt[c]) ||
-          (rlx_sel && rlx_onehot[head_idx[c]]));
+          (rlx_sel && rlx_onehot[head_idx[c]])));
     end
   end
 

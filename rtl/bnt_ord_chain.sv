@@ -46,6 +46,16 @@ module bnt_ord_chain
   logic [NCHAIN-1:0] vld_nxt;
   logic [NCHAIN-1:0] nvld_nxt;
   logic [NCHAIN-1:0] ready_nxt;
+  logic [NCHAIN-1:0] mv_vld;
+  logic [NCHAIN-1:0] mv_nvld;
+  logic [NCHAIN-1:0] mv_ready;
+  logic [    TW-1:0] mv_head    [NCHAIN];
+  logic [    TW-1:0] mv_nhead   [NCHAIN];
+  logic [NCHAIN-1:0] st_vld;
+  logic [NCHAIN-1:0] st_nvld;
+  logic [NCHAIN-1:0] st_ready;
+  logic [    TW-1:0] st_head    [NCHAIN];
+  logic [    TW-1:0] st_nhead   [NCHAIN];
   logic [    TW-1:0] head_nxt   [NCHAIN];
   logic [    TW-1:0] nhead_nxt  [NCHAIN];
   logic [  NTRK-1:0] unlink_nxt;
@@ -54,6 +64,7 @@ module bnt_ord_chain
   logic [    TW-1:0] tail_idx;
 
   // head moves and prefetched next head
+  // Both outcomes are formed from registers first, and the late take only selects.
   always_comb begin
     unlink_nxt = '0;
     for (int c = 0; c < NCHAIN; c++) begin
@@ -61,33 +72,45 @@ module bnt_ord_chain
       hop[c] = vld_r[c] && i_committed[head_r[c]];
       adv[c] = vld_r[c] && (hop[c] || i_take[c]);
 
-      vld_nxt[c] = vld_r[c];
-      nvld_nxt[c] = nvld_r[c];
-      head_nxt[c] = head_r[c];
-      nhead_nxt[c] = nhead_r[c];
-      if (adv[c] && nvld_r[c]) begin
-        head_nxt[c] = nhead_r[c];
+      // head moves
+      if (nvld_r[c]) begin
+        mv_vld[c]  = 1'b1;
+        mv_head[c] = nhead_r[c];
         if (next_vld_r[nhead_r[c]]) begin
-          nhead_nxt[c] = next_r[nhead_r[c]];
+          mv_nvld[c]  = 1'b1;
+          mv_nhead[c] = next_r[nhead_r[c]];
         end else begin
-          nvld_nxt[c]  = append[c];
-          nhead_nxt[c] = i_alloc_idx;
+          mv_nvld[c]  = append[c];
+          mv_nhead[c] = i_alloc_idx;
         end
-      end else if (adv[c] || !vld_r[c]) begin
-        vld_nxt[c]  = append[c];
-        nvld_nxt[c] = 1'b0;
-        head_nxt[c] = i_alloc_idx;
-      end else if (!nvld_r[c] && append[c]) begin
-        nvld_nxt[c]  = 1'b1;
-        nhead_nxt[c] = i_alloc_idx;
-      end
-
-      // ready flag for the head that follows this cycle
-      if (adv[c]) begin
-        ready_nxt[c] = nvld_r[c] && i_cready[nhead_r[c]];
       end else begin
-        ready_nxt[c] = vld_r[c] && i_cready[head_r[c]];
+        mv_vld[c]   = append[c];
+        mv_nvld[c]  = 1'b0;
+        mv_head[c]  = i_alloc_idx;
+        mv_nhead[c] = nhead_r[c];
       end
+      mv_ready[c] = nvld_r[c] && i_cready[nhead_r[c]];
+
+      // head stays
+      st_vld[c]   = vld_r[c];
+      st_nvld[c]  = nvld_r[c];
+      st_head[c]  = head_r[c];
+      st_nhead[c] = nhead_r[c];
+      if (!vld_r[c]) begin
+        st_vld[c]  = append[c];
+        st_nvld[c] = 1'b0;
+        st_head[c] = i_alloc_idx;
+      end else if (!nvld_r[c] && append[c]) begin
+        st_nvld[c]  = 1'b1;
+        st_nhead[c] = i_alloc_idx;
+      end
+      st_ready[c]  = vld_r[c] && i_cready[head_r[c]];
+
+      vld_nxt[c]   = adv[c] ? mv_vld[c] : st_vld[c];
+      nvld_nxt[c]  = adv[c] ? mv_nvld[c] : st_nvld[c];
+      head_nxt[c]  = adv[c] ? mv_head[c] : st_head[c];
+      nhead_nxt[c] = adv[c] ? mv_nhead[c] : st_nhead[c];
+      ready_nxt[c] = adv[c] ? mv_ready[c] : st_ready[c];
 
       if (adv[c]) begin
         unlink_nxt[head_r[c]] = 1'b1;
