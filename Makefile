@@ -33,7 +33,8 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waiver
 SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
 
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
-	test test-sim elab elab-full elab-small model synth mutants mutants-ci check-tools clean
+	test test-sim coverage elab elab-full elab-small model synth mutants mutants-ci check-tools \
+	clean
 
 lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
 
@@ -61,6 +62,16 @@ test:
 
 test-sim:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --only 'unit/*' --sim-cmd '$(UNIT_SIM)'
+
+# the test runs again with line and branch coverage, reported even when a run fails
+coverage:
+	rm -rf $(BUILD)/coverage/data
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --only 'unit/*' --only tb \
+	  --coverage $(BUILD)/coverage/data || status=1; \
+	$(PYTHON) dv/coverage.py --data $(BUILD)/coverage/data --out $(BUILD)/coverage \
+	  --exclude dv/coverage_exclusions.txt || status=1; \
+	exit $$status
 
 elab: elab-full elab-small
 

@@ -59,7 +59,8 @@ def build_unit(name, files, args):
     build.mkdir(parents=True, exist_ok=True)
     log = args.build / "test" / f"unit_{name}_build.log"
     quick = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"] * args.quick_build
-    code, _ = run(VERILATOR + quick + ["-j", str(args.verilator_jobs), "-f", str(files),
+    coverage = ["--coverage-line"] if args.coverage else []
+    code, _ = run(VERILATOR + quick + coverage + ["-j", str(args.verilator_jobs), "-f", str(files),
                                        "--top-module", f"tb_{name}", "--Mdir", str(build),
                                        "-o", "sim"], log, args.build_timeout)
     if code == 0 and (build / "sim").exists():
@@ -79,6 +80,9 @@ def unit(name, args):
         log = args.build / "test" / f"unit_{name}_seed{seed}.log"
         if sim:
             cmd = [str(sim), f"+seed={seed}", "+verilator+rand+reset+2"]
+            if args.coverage:
+                data = args.coverage / f"unit_{name}_seed{seed}.dat"
+                cmd.append(f"+verilator+coverage+file+{data}")
         else:
             cmd = args.sim_cmd.format(files=files, top=f"tb_{name}", seed=seed).split()
         code, text = run(cmd, log, args.timeout)
@@ -119,6 +123,8 @@ def harness(args):
         cmd = ["make", "-f", "dv/tb/tb.mk", "test"]
     else:
         return record("tb", "missing", log, "no dv/tb/Makefile or dv/tb/tb.mk")
+    if args.coverage:
+        cmd += [f"BUILD={(args.build / 'tb').resolve()}", f"COVERAGE_DIR={args.coverage.resolve()}"]
     code, text = run(cmd, log, args.tb_timeout)
     counts = RESULT_LINE.findall(text)
     cases = CASE_LINE.findall(text)
@@ -168,7 +174,14 @@ def main():
     parser.add_argument("--sim-cmd", help="one command that compiles and runs a unit "
                         "testbench, with {files}, {top} and {seed}")
     parser.add_argument("--json", type=Path, help="write the results here")
+    parser.add_argument("--coverage", type=Path, help="build with line and branch coverage "
+                        "and write one coverage file a run into this folder")
     args = parser.parse_args()
+    if args.coverage and args.sim_cmd:
+        print("error: --coverage needs the Verilator builds, not --sim-cmd", file=sys.stderr)
+        return 1
+    if args.coverage:
+        args.coverage.mkdir(parents=True, exist_ok=True)
 
     groups = {f"unit/{p.parent.name}": (unit, p.parent.name)
               for p in sorted(Path("dv/unit").glob("*/files.f"))}

@@ -11,12 +11,14 @@ REF_HEADERS := $(REPO)/dv/refmodel/bnt_ref.h
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 CXXOPT := -O2
+# a folder for one coverage file a run; set it with its own BUILD
+COVERAGE_DIR ?=
 
 VFLAGS := --cc --exe --build -j $(JOBS) --top-module bnt_iocb --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "$(CXXOPT) -std=c++17 -I$(REPO)/dv/tb -I$(REPO)/dv/refmodel" \
   -MAKEFLAGS "OPT_FAST=$(CXXOPT) OPT_SLOW=$(CXXOPT) OPT_GLOBAL=$(CXXOPT)" \
-  --Mdir $(OBJ) -o bnt_tb
+  --Mdir $(OBJ) -o bnt_tb $(if $(COVERAGE_DIR),--coverage-line)
 
 .PHONY: all build test full sweep clean
 
@@ -32,7 +34,7 @@ $(BIN): $(RTL_FILES) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) M
 
 # the default list, in parallel, with a closing "N passed, M failed"
 test: $(BIN)
-	BIN=$(BIN) LOGS=$(BUILD)/logs ./run_tests.sh
+	BIN=$(BIN) LOGS=$(BUILD)/logs COVERAGE_DIR=$(COVERAGE_DIR) ./run_tests.sh
 
 # line rate over the requirement's 100,000 lines
 full: $(BIN)

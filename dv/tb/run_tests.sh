@@ -6,6 +6,7 @@ BIN=${BIN:-$here/../../build/tb/bnt_tb}
 LOGS=${LOGS:-$here/../../build/tb/logs}
 JOBS=${JOBS:-$(nproc)}
 LIMIT=${LIMIT:-900}
+COVERAGE_DIR=${COVERAGE_DIR:-}
 list=$here/tests.list
 if [ "${1:-}" = "--full" ]; then
   list=$here/tests_full.list
@@ -16,13 +17,18 @@ if [ ! -x "$BIN" ]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
-mkdir -p "$LOGS"
+mkdir -p "$LOGS" ${COVERAGE_DIR:+"$COVERAGE_DIR"}
 
 run_one() {
   local name=$1 seed=$2
   shift 2
-  local log="$LOGS/${name}_seed${seed}$(printf '%s' "$*" | tr -c 'a-zA-Z0-9' '_').log"
-  timeout "$LIMIT" "$BIN" --test "$name" --seed "$seed" "$@" > "$log" 2>&1
+  local run="${name}_seed${seed}$(printf '%s' "$*" | tr -c 'a-zA-Z0-9' '_')"
+  local log="$LOGS/$run.log"
+  local coverage=()
+  if [ -n "$COVERAGE_DIR" ]; then
+    coverage=("+verilator+coverage+file+$COVERAGE_DIR/tb_$run.dat")
+  fi
+  timeout "$LIMIT" "$BIN" --test "$name" --seed "$seed" "$@" "${coverage[@]}" > "$log" 2>&1
   local code=$?
   local line
   line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
@@ -38,7 +44,7 @@ run_one() {
   echo "$line, log $log"
 }
 export -f run_one
-export BIN LOGS LIMIT
+export BIN LOGS LIMIT COVERAGE_DIR
 
 results=$(grep -vE '^\s*(#|$)' "$list" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _)
 printf '%s\n' "$results" | sort

@@ -21,7 +21,13 @@ class VerilatedDesign : public Design {
     model_->i_clk = 0;
     model_->i_rst_n = 0;
   }
-  ~VerilatedDesign() override { model_->final(); }
+  ~VerilatedDesign() override {
+    model_->final();
+#if VM_COVERAGE
+    // the name comes from +verilator+coverage+file, so parallel runs keep their own
+    context_->coveragep()->write();
+#endif
+  }
 
   void settle(Ports& ports) override {
     Vbnt_iocb* dut = model_.get();

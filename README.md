@@ -82,6 +82,12 @@ and are reported, but do not fail the target. Other targets: `make synth` (full-
 synthesis and timing), `make model` (protocol models, outside CI), `make -C dv/tb full`
 (requirement-size runs) and `make -C dv/tb sweep` (line rate against home latency).
 
+`make coverage` rebuilds the unit testbenches and the harness under `build/coverage/` with
+Verilator's line coverage, which also counts both arms of every `if` and conditional operator
+as branches, runs the same seeds and list as `make test`, and prints the line and branch
+figures of each RTL file. A point counts as covered when any instance in any run reached it.
+Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt).
+
 ## Measured results
 
 | figure | required | measured | make target |
@@ -92,6 +98,7 @@ synthesis and timing), `make model` (protocol models, outside CI), `make -C dv/t
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
 | commit time under a hammering agent, L = 80 | specification's bound, 849 + 33 cycles | 299 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
+| line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
 
 Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
 
