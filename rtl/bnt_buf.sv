@@ -147,6 +147,8 @@ module bnt_buf
   logic [ NSLOT-1:0] free_clr;
   logic [       1:0] take_cnt;
   logic [       1:0] free_cnt_add;
+  logic [ CNT_W-1:0] free_cnt_base;
+  logic [ CNT_W-1:0] free_cnt_nxt;
 
   // slot picks from the registered free vector
   assign any_free = |free_r;
@@ -197,6 +199,18 @@ module bnt_buf
   assign take_cnt = 2'(i_wslot_take) + 2'(i_oslot_take) + 2'(i_rslot_take);
   assign free_cnt_add = 2'(i_rel_valid) + 2'(i_rel_valid && i_rel_old_vld) + 2'(i_rfree_valid);
 
+  // free count, the late takes only select
+  assign free_cnt_base = free_cnt_r + CNT_W'(free_cnt_add);
+
+  always_comb begin
+    case (take_cnt)
+      2'd0: free_cnt_nxt = free_cnt_base;
+      2'd1: free_cnt_nxt = free_cnt_base - CNT_W'(1);
+      2'd2: free_cnt_nxt = free_cnt_base - CNT_W'(2);
+      default: free_cnt_nxt = free_cnt_base - CNT_W'(3);
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r           <= '1;
@@ -207,7 +221,7 @@ module bnt_buf
       read_offer_vld_r <= 1'b0;
     end else begin
       free_r     <= (free_r & ~free_clr) | free_set;
-      free_cnt_r <= free_cnt_r + CNT_W'(free_cnt_add) - CNT_W'(take_cnt);
+      free_cnt_r <= free_cnt_nxt;
       rd_held_r  <= rd_held_r + RCNT_W'(i_rslot_take) - RCNT_W'(i_rfree_valid);
 
       if (data_offer_load) begin

@@ -112,7 +112,8 @@ module bnt_ord
   // commit queue room
   logic [  CNT_W-1:0] cq_count;
   logic [  CNT_W-1:0] resv_r;
-  logic [ ROOM_W-1:0] used;
+  logic [ ROOM_W-1:0] used_r;
+  logic               ordinary_sel;
   logic               room;
 
   // tracker vectors
@@ -189,9 +190,28 @@ module bnt_ord
   );
 
   // commit queue room, a reservation taken now counts
-  assign used = ROOM_W'(cq_count) + ROOM_W'(resv_r) + ROOM_W'(i_starve_take);
-  assign room = used < ROOM_W'(CQD);
-  assign o_starve_ok = (ROOM_W'(cq_count) + ROOM_W'(resv_r)) < ROOM_W'(CQD);
+  // The queue count plus the reservations is kept in its own register, because the sum
+  // arrives too late for the commit select. Only constant compares are left in the cycle.
+  assign room = i_starve_take ? (used_r < ROOM_W'(CQD - 1)) : (used_r < ROOM_W'(CQD));
+  assign o_starve_ok = used_r < ROOM_W'(CQD);
+
+  // a starved commit turns its reservation into an entry
+  assign ordinary_sel = cut_sel || strict_sel || rlx_sel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      case ({
+        ordinary_sel, i_starve_take, o_post_valid
+      })
+        3'b001: used_r <= used_r - 1'b1;
+        3'b010, 3'b100, 3'b111: used_r <= used_r + 1'b1;
+        3'b110: used_r <= used_r + ROOM_W'(2);
+        default: used_r <= used_r;
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +343,9 @@ module bnt_ord
   a_cq_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ROOM_W'(cq_count) + ROOM_W'(resv_r)) <= ROOM_W'(CQD));
+  a_used_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used_r == ROOM_W'(cq_count) + ROOM_W'(resv_r));
   a_take_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_starve_take |-> o_starve_ok);
   a_starve_reserved :

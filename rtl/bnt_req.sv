@@ -212,6 +212,10 @@ module bnt_req
       .o_gnt_idx  (pick_idx)
   );
 
+  // the read request's grant is taken from its own bit
+  logic unused_pick_top;
+  assign unused_pick_top = ^pick_idx[PW-1:TW];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gnt_vld_r <= 1'b0;
@@ -222,7 +226,7 @@ module bnt_req
       gnt_vld_r <= pick_any;
       gnt_vec_r <= pick_gnt;
       gnt_idx_r <= pick_idx[TW-1:0];
-      gnt_rd_r  <= (pick_idx == PW'(NTRK));
+      gnt_rd_r  <= pick_gnt[NTRK];
     end
   end
 

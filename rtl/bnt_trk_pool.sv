@@ -46,6 +46,8 @@ module bnt_trk_pool #(
   logic            rel_vld_r;
   logic [  TW-1:0] rel_idx_r;
   logic            rel_kept;
+  logic            pin_vld_r;
+  logic [  TW-1:0] pin_idx_r;
 
   // prefetched free tracker
   assign free_pick = first_set(free_r);
@@ -75,13 +77,12 @@ module bnt_trk_pool #(
   assign o_free_idx = pf_idx_r;
 
   // release pick, one cycle ahead
+  // A pin in the pick cycle is not masked here, because it arrives too late for the
+  // arbiter. It is registered and cancels the release instead.
   always_comb begin
     rel_cand = i_rel_cand;
     if (rel_vld_r) begin
       rel_cand[rel_idx_r] = 1'b0;
-    end
-    if (i_pin_valid) begin
-      rel_cand[i_pin_idx] = 1'b0;
     end
   end
 
@@ -101,14 +102,19 @@ module bnt_trk_pool #(
     if (!i_rst_n) begin
       rel_vld_r <= 1'b0;
       rel_idx_r <= '0;
+      pin_vld_r <= 1'b0;
+      pin_idx_r <= '0;
     end else begin
       rel_vld_r <= rel_gnt_vld;
       rel_idx_r <= rel_gnt_idx;
+      pin_vld_r <= i_pin_valid;
+      pin_idx_r <= i_pin_idx;
     end
   end
 
-  // a pin in the release cycle keeps the tracker
-  assign rel_kept = i_pin_valid && (i_pin_idx == rel_idx_r);
+  // a pin in the pick or the release cycle keeps the tracker
+  assign rel_kept = (i_pin_valid && (i_pin_idx == rel_idx_r)) ||
+      (pin_vld_r && (pin_idx_r == rel_idx_r));
   assign o_rel_valid = rel_vld_r && !rel_kept;
   assign o_rel_idx = rel_idx_r;
 
