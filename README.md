@@ -106,8 +106,32 @@ Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`
 | --- | --- | --- | --- | --- | --- |
 | lines per cycle | 0.998 | 0.997 | 0.995 | 0.949 | 0.731 |
 
-Synthesis at 425 MHz (2.353 ns), ASAP7 slow corner, before placement (`make synth`): see
-the synthesis section below.
+Synthesis of the full design at 425 MHz (2.353 ns), ASAP7 slow corner (SS, RVT cells; the
+register-file macro has one Liberty file, which stands in for the slow corner), before
+placement, `make synth`:
+
+| figure | value |
+| --- | --- |
+| cells | 251,906, of them 39,810 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,831 um2 |
+| worst setup slack | -76 ps (target 0, missed) |
+| total negative slack | -2.39 ns |
+
+| unit | cells | worst slack (ps) | worst path |
+| --- | --- | --- | --- |
+| bnt_ord | 4,326 | -76 | relaxed-pick arbiter pointer, from the registered pick |
+| (inputs) | | -7 | i_hp_rsp_tag to the chain-head update (starved commit in the grant's cycle) |
+| bnt_trk | 16,102 | 3 | release pick |
+| bnt_axi_in | 9,225 | 15 | read splitter line-address increment |
+| bnt_buf | 1,954 | 16 | merge arbiter pointer |
+| bnt_req | 1,249 | 39 | request pick from the chain heads |
+| bnt_csr | 1,856 | 234 | |
+| bnt_rd | 2,953 | 317 | |
+| bnt_snp | 2,154 | 1,254 | |
+
+Two attempts at the failing paths took the worst slack from -267 ps to -110 ps and then to
+-76 ps. The remaining miss is in the known-issues list. Placement and routing have not been
+run.
 
 ## Known issues
 
