@@ -208,6 +208,8 @@ def main():
     parser.add_argument("--exclude", nargs="*", default=["bnt_pkg.sv", "bnt_iocb.sv"],
                         help="files that belong to no unit")
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
+    parser.add_argument("--kind", choices=["control", "other"],
+                        help="draw every row from one kind")
     parser.add_argument("--prune", action="store_true",
                         help="only drop rows that did not build or whose line is gone")
     args = parser.parse_args()
@@ -236,7 +238,8 @@ def main():
             if (file, text) not in taken:
                 pools[kind].append(f"{file}:{number}")
                 texts[f"{file}:{number}"] = text
-    half = args.count // 2
+    # a later draw that replaces pruned rows may take one kind only, to keep the halves
+    half = {"control": args.count, "other": 0}.get(args.kind, args.count // 2)
     drawn = shuf(pools["control"], half, args.seed, args.work) + \
         shuf(pools["other"], args.count - half, args.seed + 1, args.work)
     if len(drawn) < args.count:
