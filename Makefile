@@ -33,7 +33,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waiver
 SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
 
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
-	test test-sim coverage elab elab-full elab-small model synth mutants mutants-ci check-tools \
+	test test-sim coverage formal elab elab-full elab-small model synth mutants mutants-ci check-tools \
 	clean
 
 lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
@@ -71,6 +71,18 @@ coverage:
 	  --coverage $(BUILD)/coverage/data || status=1; \
 	$(PYTHON) dv/coverage.py --data $(BUILD)/coverage/data --out $(BUILD)/coverage \
 	  --exclude dv/coverage_exclusions.txt || status=1; \
+	exit $$status
+
+# every SymbiYosys job in formal/ with all its tasks, one after another. A task that fails,
+# times out or stays undecided fails the target.
+formal:
+	@mkdir -p $(BUILD)/formal; \
+	status=0; \
+	for job in formal/*.sby; do \
+	  name=$$(basename $$job .sby); \
+	  sby -f --sequential --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 || status=1; \
+	  grep -h 'DONE (' $(BUILD)/formal/$$name.log || { echo "$$job: no result, log $(BUILD)/formal/$$name.log"; status=1; }; \
+	done; \
 	exit $$status
 
 elab: elab-full elab-small

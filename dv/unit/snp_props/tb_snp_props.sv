@@ -1,0 +1,5 @@
+module tb_snp_props;
+
+  tb_snp u_tb ();
+
+endmodule

@@ -1,0 +1,9 @@
+module bnt_fv_assume (
+    input logic i_ok
+);
+
+  always_comb begin
+    assume (i_ok);
+  end
+
+endmodule

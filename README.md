@@ -51,6 +51,7 @@ answered in a fixed three cycles. Registers are on APB.
 | [doc/architecture.rst](doc/architecture.rst) | units, the signals between them, pipelines, slot pool, buffer ports |
 | [doc/models.rst](doc/models.rst) | the two protocol models and what they check |
 | [doc/design_review.rst](doc/design_review.rst) | faults found in the plan, their fixes and covering tests |
+| [formal/README.rst](formal/README.rst) | the properties proved on bnt_ord and bnt_snp, and their assumptions |
 | [tools/README.rst](tools/README.rst) | the tool flow: which tool runs each step, and versions |
 
 ## Layout
@@ -63,13 +64,14 @@ answered in a fixed three cycles. Registers are on APB.
 | `dv/model/` | rumur models of the host-port protocol and the tracker pipeline |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | directed cases written by the project |
+| `formal/` | SymbiYosys proofs of the ordering and snoop units |
 | `syn/` | timing constraints |
 | `tools/` | make include and scripts of the in-house tool flow |
 
 ## Building and testing
 
-`.ci/run` installs what it needs and runs `make lint`, `make test`, `make elab` and
-`make mutants-ci`. The test command is:
+`.ci/run` installs what it needs and runs `make lint`, `make test`, `make elab`,
+`make mutants-ci`, `make coverage` and `make formal`. The test command is:
 
 ```
 make test
@@ -98,6 +100,7 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
 | commit time under a hammering agent, L = 80 | specification's bound, 849 + 33 cycles | 299 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
+| ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
 | line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
 
 Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
