@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import json
 import os
 import shutil
@@ -13,6 +14,18 @@ from mutlib import TABLE, apply, locate, read_table, write_table  # noqa: E402
 
 COPIED = ["rtl", "dv", "sw"]
 MAX_WAIVED = 2
+
+
+def known(name):
+    """True when the test is on the known-issues list."""
+    path = Path("dv/known_issues.txt")
+    if not path.is_file():
+        return False
+    for line in path.read_text().splitlines():
+        words = line.split(None, 1)
+        if words and not words[0].startswith("#") and fnmatch.fnmatch(name, words[0]):
+            return True
+    return False
 
 
 def run_mutant(row, args):
@@ -42,7 +55,9 @@ def run_mutant(row, args):
         return "no-result", str(index + 1), f"{work}/run.log"
     tests = json.loads(result.read_text())
     statuses = {test["status"] for test in tests.values()}
-    failing = sorted(name for name, test in tests.items() if test["status"] == "fail")
+    # a test on the known-issues list fails without the mutant, so it kills nothing
+    failing = sorted(name for name, test in tests.items()
+                     if test["status"] == "fail" and not known(name))
     # a build error, time-out or crash is no kill, even beside a failing seed
     for status, verdict in (("build", "no-build"), ("timeout", "timeout"),
                             ("crash", "crash"), ("missing", "no-test"),
