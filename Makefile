@@ -14,7 +14,7 @@ NPROC := $(shell nproc)
 # macros are cells in synthesis, and their models come from the simulation list alone
 MACROS := fakeregfile_128x64
 flist = $(if $(wildcard $(1)),$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(1)))
-MACRO_MODELS = $(filter-out $(call flist,$(RTL_F)),$(call flist,$(SIM_F)))
+MACRO_MODELS = $(filter-out -f $(RTL_F) $(call flist,$(RTL_F)),$(call flist,$(SIM_F)))
 
 # asap7 slow corner
 FLOW_HOME ?= /opt/orfs/flow
