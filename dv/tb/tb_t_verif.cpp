@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <deque>
 #include <map>
 #include <memory>
 #include <numeric>
@@ -393,6 +394,396 @@ TB_TEST(t_reset_first_access, 1500000) {
   }
   note(env, "%zu resets under traffic, %d writes and %zu snoops in the first cycle after reset, %llu lines posted",
        rounds.size(), written, snooped.size(), ull(env.home.stats().writes));
+}
+
+// a read on another ID while the bridge holds the line uncommitted: snooped, then re-requested
+TB_TEST(t_meet_read_other_id, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  const uint64_t base = 0xE40000;
+  const int count = 12;
+  std::set<uint64_t> open_lines;
+  std::map<uint64_t, int> owns;
+  std::map<uint64_t, std::vector<int>> answers;
+  std::map<uint64_t, Line> old_data;
+  std::map<uint64_t, Line> new_data;
+  std::map<uint64_t, uint64_t> held_since;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op != kReqRdOnce) owns[event.line]++;
+  });
+  env.home.answer_hooks.push_back([&](uint64_t, uint64_t line, int op) {
+    answers[line].push_back(op);
+    if (op == kSrInv || op == kSrInvData) open_lines.insert(line);
+  });
+  // W of a line goes out only once the read's snoop took the line away
+  axi.w_gate = [&](uint64_t, const WriteBurst& burst, size_t) { return open_lines.count(line_of(burst.aw.addr)) > 0; };
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    if (line < base || line >= base + count || held_since.count(line)) return;
+    held_since[line] = cycle;
+    axi.read(read_of(40 + static_cast<int>(line - base) % 4, addr_of(line), 0));
+  });
+  std::vector<std::pair<uint64_t, Line>> seen;
+  axi.r_hooks.push_back([&](uint64_t, const REvent& beat) {
+    if (beat.id >= 40 && beat.id < 44) seen.push_back({0, beat.data});
+  });
+
+  for (int k = 0; k < count; k++) {
+    uint64_t line = base + k;
+    old_data[line] = env.home.memory(line);
+    WriteBurst burst = axi.make_lines(1 + k % 3, line, 1, 0, env.rng);
+    new_data[line] = burst.beats[0].data;
+    axi.write(std::move(burst));
+    wait_b(env, k + 1, 20000);
+  }
+  axi.w_gate = nullptr;
+  settle(env);
+
+  int losses = 0;
+  for (int k = 0; k < count; k++) {
+    uint64_t line = base + k;
+    bool lost = !answers[line].empty() && answers[line].front() == kSrInv;
+    losses += lost;
+    expect(env, lost, "line 0x%llx: the other ID's read was not answered by an INV snoop", ull(line));
+    expect(env, owns[line] >= 2, "line 0x%llx: %d ownership requests, expected a re-request after the loss", ull(line),
+           owns[line]);
+  }
+  expect(env, seen.size() == static_cast<size_t>(count), "%zu R beats on the reading IDs, expected %d", seen.size(), count);
+  for (size_t k = 0; k < seen.size() && k < static_cast<size_t>(count); k++) {
+    uint64_t line = base + k;
+    const Line& data = seen[k].second;
+    expect(env, data == old_data[line] || data == new_data[line],
+           "line 0x%llx read on another ID returned neither the old line nor the write's line", ull(line));
+  }
+  note(env, "%d lines snooped away by a read on another ID and written after a re-request", losses);
+}
+
+// AW and AR of one ID and one line in one cycle: the read returns the write's bytes
+TB_TEST(t_meet_aw_ar_same_cycle, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  const uint64_t base = 0xE50000;
+  const int count = 24;
+  int same_cycle = 0;
+  env.tickers.push_back([&](uint64_t cycle) {
+    const Ports& pins = env.ports();
+    if (cycle == 0 || env.in_reset()) return;
+    if (pins.i_awvalid && pins.o_awready && pins.i_arvalid && pins.o_arready && pins.i_awid == pins.i_arid &&
+        line_of(pins.i_awaddr) == line_of(pins.i_araddr)) {
+      same_cycle++;
+    }
+  });
+  struct Expected {
+    int id;
+    Line data;
+    uint64_t mask;
+  };
+  std::deque<Expected> expected;
+  int checked = 0;
+  axi.r_hooks.push_back([&](uint64_t cycle, const REvent& beat) {
+    if (expected.empty() || beat.id != expected.front().id) return;
+    const Expected& want = expected.front();
+    bool match = true;
+    for (int i = 0; i < kLineBytes; i++) match = match && (!(want.mask >> i & 1) || beat.data[i] == want.data[i]);
+    if (!match) {
+      env.log.error(cycle, "test", "read of ID %d in the cycle of its AW lacks the write's bytes: %s", beat.id,
+                    hex_line(beat.data).c_str());
+    }
+    checked++;
+    expected.pop_front();
+  });
+
+  for (int k = 0; k < count; k++) {
+    uint64_t line = base + 2 * k;
+    int id = 1 + k % 8;
+    WriteBurst burst = k % 3 == 2 ? axi.make_write(id, addr_of(line) + 8, 1, 4, kBurstIncr, 0, env.rng)
+                                  : axi.make_lines(id, line, 1, 0, env.rng);
+    Expected want{id, Line{}, 0};
+    for (const auto& beat : burst.beats) {
+      for (int i = 0; i < kLineBytes; i++) {
+        if (beat.strb >> i & 1) want.data[i] = beat.data[i];
+      }
+      want.mask |= beat.strb;
+    }
+    // o_arready may fall while reads are open, so the pair starts from an idle bridge
+    env.drain(20000);
+    env.step(env.rng.range(0, 30));
+    axi.write(std::move(burst));
+    axi.read(read_of(id, addr_of(line), 0));
+    expected.push_back(want);
+    if (k % 4 == 3) {
+      // an AR one cycle ahead of the AW to the same line is order free with it
+      env.drain(20000);
+      axi.read(read_of(id + 20, addr_of(line + 1), 0));
+      env.step(1);
+      axi.write(axi.make_lines(id + 20, line + 1, 1, 0, env.rng));
+    }
+  }
+  settle(env);
+  expect(env, same_cycle == count, "AW and AR of one ID and line met in one cycle %d times, expected %d", same_cycle,
+         count);
+  expect(env, checked == count, "%d reads checked, expected %d", checked, count);
+  note(env, "%d AW and AR pairs in one cycle, each read carried its write", same_cycle);
+}
+
+// a snoop swept across the write-data handshake of a committed line: WB_PEND before, MISS after
+TB_TEST(t_meet_snoop_posted, 400000) {
+  start(env);
+  const uint64_t base = 0xE60000;
+  std::map<uint64_t, uint64_t> posted;
+  std::map<uint64_t, uint64_t> snooped;
+  std::map<uint64_t, int> answer;
+  env.home.post_hooks.push_back([&](uint64_t cycle, const WdEvent& event, uint64_t) { posted[event.line] = cycle; });
+  env.home.snoop_hooks.push_back([&](uint64_t cycle, uint64_t line, int) { snooped[line] = cycle; });
+  env.home.answer_hooks.push_back([&](uint64_t, uint64_t line, int op) { answer[line] = op; });
+  uint64_t spurious_at = 0;
+  uint64_t spurious_line = 0;
+  env.tickers.push_back([&](uint64_t cycle) {
+    if (spurious_at && cycle == spurious_at) env.home.snoop_spurious(spurious_line);
+  });
+
+  std::vector<uint64_t> lines;
+  for (int round = 0; round < 24; round++) {
+    int offset = round % 8 - 4;
+    uint64_t line = base + round;
+    lines.push_back(line);
+    WdHold hold(env);
+    uint64_t hold_start = env.cycle() + 1;
+    env.axi.write(env.axi.make_lines(1 + round % 4, line, 1, 0, env.rng));
+    env.run_until([&] { return env.ports().o_hp_wd_valid && env.ports().o_hp_wd_addr == line; }, 20000,
+                  "write data presented");
+    uint64_t release = env.cycle() + 10;
+    env.home.config().wd_hold.back().cycles = release - hold_start;
+    uint64_t snoop_at = release + offset;
+    if (offset <= 0) {
+      env.agents.read_at(5, line, snoop_at);
+    } else {
+      spurious_at = snoop_at;
+      spurious_line = line;
+    }
+    (void)hold;
+    env.drain(20000);
+  }
+  settle(env);
+
+  int before = 0;
+  int after = 0;
+  for (uint64_t line : lines) {
+    if (!posted.count(line) || !snooped.count(line) || !answer.count(line)) {
+      env.log.error(env.cycle(), "test", "line 0x%llx: posted %d, snooped %d, answered %d", ull(line),
+                    static_cast<int>(posted.count(line)), static_cast<int>(snooped.count(line)),
+                    static_cast<int>(answer.count(line)));
+      continue;
+    }
+    bool early = snooped[line] < posted[line];
+    int want = early ? kSrWbPend : kSrMiss;
+    (early ? before : after)++;
+    expect(env, answer[line] == want, "line 0x%llx snooped at cycle %llu, posted at %llu: answered %s, expected %s",
+           ull(line), ull(snooped[line]), ull(posted[line]), sr_name(answer[line]), sr_name(want));
+  }
+  expect(env, before > 0 && after > 0, "%d snoops before and %d at or after the write-data handshake", before, after);
+  note(env, "%d snoops before the write-data handshake answered WB_PEND, %d at or after it answered MISS", before, after);
+}
+
+// reads hold committed lines while a snoop comes: WB_PEND, and MISS once the lines have posted
+TB_TEST(t_meet_pinned_snoop, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  const uint64_t base = 0xE70000;
+  const int count = 4;
+  const int id = 6;
+  std::map<uint64_t, std::vector<int>> answers;
+  std::map<uint64_t, int> home_reads;
+  std::set<uint64_t> posted;
+  std::set<uint64_t> granted;
+  env.home.answer_hooks.push_back([&](uint64_t, uint64_t line, int op) { answers[line].push_back(op); });
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op == kReqRdOnce) home_reads[event.line]++;
+  });
+  env.home.post_hooks.push_back([&](uint64_t, const WdEvent& event, uint64_t) { posted.insert(event.line); });
+  env.home.grant_hooks.push_back([&](uint64_t, uint64_t line, int, int) { granted.insert(line); });
+  std::vector<Line> written;
+  int r_seen = 0;
+  std::vector<int> read_line;
+  axi.r_hooks.push_back([&](uint64_t cycle, const REvent& beat) {
+    if (beat.id != id) return;
+    size_t n = static_cast<size_t>(r_seen++);
+    if (n < read_line.size() && beat.data != written[read_line[n]]) {
+      env.log.error(cycle, "test", "R beat %zu of line 0x%llx differs from the write held in the bridge", n,
+                    ull(base + read_line[n]));
+    }
+  });
+
+  WdHold hold(env);
+  WriteBurst burst = axi.make_lines(id, base, count, 0, env.rng);
+  for (const auto& beat : burst.beats) written.push_back(beat.data);
+  axi.write(std::move(burst));
+  env.run_until([&] { return granted.size() == static_cast<size_t>(count); }, 20000, "grants");
+  env.step(40);
+
+  axi.config().r_ready_percent = 0;
+  for (int k = 0; k < count; k++) {
+    for (int c = 0; c < 2; c++) {
+      axi.read(read_of(id, addr_of(base + k), 0));
+      read_line.push_back(k);
+    }
+    axi.read(read_of(id, addr_of(base + k), 7, 3));
+    for (int beat = 0; beat < 8; beat++) read_line.push_back(k);
+  }
+  env.step(200);
+
+  // snoops while the lines are committed and held by reads
+  for (int k = 0; k < count; k++) env.agents.read_at(5, base + k, env.cycle() + 10 * k);
+  env.step(100);
+  hold.release();
+  env.run_until([&] { return posted.size() == static_cast<size_t>(count); }, 20000, "lines posted");
+
+  // snoops after the lines posted, with reads still waiting for R
+  env.step(20);
+  for (int k = 0; k < count; k++) {
+    env.home.snoop_spurious(base + k);
+    env.step(8);
+  }
+  env.step(40);
+  axi.config().r_ready_percent = 100;
+  settle(env);
+
+  for (int k = 0; k < count; k++) {
+    const std::vector<int>& seen = answers[base + k];
+    bool ok = seen.size() == 2 && seen[0] == kSrWbPend && seen[1] == kSrMiss;
+    expect(env, ok, "line 0x%llx: answers %s then %s, expected WB_PEND while held by reads and MISS once posted",
+           ull(base + k), seen.size() > 0 ? sr_name(seen[0]) : "none", seen.size() > 1 ? sr_name(seen[1]) : "none");
+    expect(env, home_reads[base + k] == 0, "line 0x%llx: %d RD_ONCE for a line held committed in the bridge",
+           ull(base + k), home_reads[base + k]);
+  }
+  expect(env, r_seen == static_cast<int>(read_line.size()), "%d R beats, expected %zu", r_seen, read_line.size());
+  note(env, "%d lines held by reads answered WB_PEND and then MISS, %d R beats from the buffer", count, r_seen);
+}
+
+// two starved trackers of one line, on one chain and on two chains
+TB_TEST(t_meet_starved_same_line, 600000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  const uint64_t line = 0xE80010;
+  env.apb_write(kRegIrqEnable, 1u << 4);
+  env.agents.hammer(6, line, 0);
+  std::vector<int> order;
+  env.home.post_hooks.push_back([&](uint64_t, const WdEvent& event, uint64_t) {
+    if (event.line == line) order.push_back(event.tag);
+  });
+  std::vector<int> tags;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.line != line || event.op == kReqRdOnce) return;
+    if (std::find(tags.begin(), tags.end(), event.tag) == tags.end()) tags.push_back(event.tag);
+  });
+  axi.write(axi.make_lines(1, line, 1, 0, env.rng));
+  axi.write(axi.make_lines(2, line, 1, 0, env.rng));
+  axi.write(axi.make_lines(2, line, 1, 0, env.rng));
+  axi.write(axi.make_write(3, addr_of(line) + 16, 1, 4, kBurstIncr, 0, env.rng));
+  env.run_until([&] { return axi.idle(); }, 200000, "writes of one line under the hammer");
+  env.agents.stop_hammer();
+  env.drain(50000);
+  uint64_t starved = read_counter(env, kCntStarve);
+  uint32_t status = env.apb_read(kRegIrqStatus);
+  settle(env);
+  expect(env, starved >= 2, "STARVE counts %llu trackers, expected at least two starved on one line", ull(starved));
+  expect(env, status >> 4 & 1, "IRQ_STATUS.STARVE clear after %llu starved trackers", ull(starved));
+  expect(env, order.size() == 4, "%zu writes of the line posted, expected 4", order.size());
+  note(env, "%llu starved trackers, %zu writes of the line, hammer took it %llu times", ull(starved), order.size(),
+       ull(env.agents.hammer_count()));
+}
+
+// trackers that re-request after every loss and reads ready at once, behind a held request channel
+TB_TEST(t_meet_request_fair, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  env.home.config().read_latency = 4;
+  env.home.config().grant_latency = 20;
+  const uint64_t base = 0xE90000;
+  const uint64_t release = env.cycle() + 600;
+  env.home.config().req_hold.push_back({env.cycle() + 1, release - env.cycle() - 1});
+
+  // W is held back, so the lines keep their trackers and leave the buffer to the reads
+  bool w_open = false;
+  axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return w_open; };
+  std::set<uint64_t> waiting;
+  for (int k = 0; k < 12; k++) {
+    axi.write(axi.make_lines(1 + k % 8, base + 8 * k, 8, 0, env.rng));
+    for (int i = 0; i < 8; i++) waiting.insert(base + 8 * k + i);
+  }
+  for (int k = 0; k < 64; k++) axi.read(read_of(30 + k % 4, addr_of(base + 0x1000 + k), 0));
+
+  // an agent takes every granted line back at once, so its tracker requests again
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    if (line >= base && line < base + 96) env.agents.read_at(5, line, cycle + 1);
+  });
+
+  // the first read line waits from the release, so it issues within NTRK + NUM_RD - 1 other requests
+  std::map<int, int> reads_issued;
+  int worst_read = 0;
+  uint64_t reads_waited = 0;
+  uint64_t handshakes = 0;
+  uint64_t first_read = 0;
+  uint64_t last_read = 0;
+  uint64_t widest_gap = 0;
+  uint64_t last_own = 0;
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (cycle < release) return;
+    handshakes++;
+    if (event.op == kReqRdOnce) {
+      if (!waiting.empty()) worst_read = std::max(worst_read, ++reads_issued[event.tag]);
+      if (!first_read) first_read = handshakes;
+      if (last_read && reads_waited < static_cast<uint64_t>(kNumReadEntries)) {
+        widest_gap = std::max(widest_gap, handshakes - last_read);
+      }
+      last_read = handshakes;
+      reads_waited++;
+      return;
+    }
+    if (waiting.erase(event.line) && waiting.empty()) last_own = cycle;
+  });
+  env.run_until([&] { return axi.queued_writes() == 0 && axi.reads_open() >= static_cast<uint64_t>(kNumReadEntries); },
+                2000, "AW and AR of the waiting lines");
+  expect(env, env.cycle() + 200 < release, "AW and AR of the waiting lines taken only at cycle %llu", ull(env.cycle()));
+  env.run_until([&] { return reads_waited >= static_cast<uint64_t>(kNumReadEntries) && !waiting.size(); }, 20000,
+                "requests of the waiting trackers and reads");
+  w_open = true;
+  settle(env);
+  expect(env, last_own > 0, "not every waiting line requested");
+  expect(env, worst_read <= 1, "a read entry issued %d RD_ONCE while a tracker waited to request", worst_read);
+  const uint64_t bound = kNumTrackers + kNumReadEntries - 1;
+  expect(env, first_read > 0 && first_read <= bound + 1, "the first RD_ONCE was request %llu after the release, bound %llu",
+         ull(first_read), ull(bound + 1));
+  note(env, "while the trackers waited a read entry issued at most %d RD_ONCE; first RD_ONCE was request %llu after the "
+       "release, up to %llu requests between the first %d RD_ONCE; last waiting OWN %llu cycles after the release",
+       worst_read, ull(first_read), ull(widest_gap), kNumReadEntries, ull(last_own - release));
+}
+
+// GRANT and GRANT_D of different tags presented in one cycle are both taken
+TB_TEST(t_meet_grant_pair, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  const uint64_t base = 0xEA0000;
+  // an OWN waits one cycle longer, so it meets the OWN_D accepted after it
+  env.home.request_hooks.push_back(
+      [&](uint64_t, const ReqEvent& event) { env.home.config().grant_latency = event.op == kReqOwn ? 81 : 80; });
+  int pairs = 0;
+  env.tickers.push_back([&](uint64_t cycle) {
+    const Ports& pins = env.ports();
+    if (cycle == 0 || env.in_reset()) return;
+    if (pins.i_hp_rsp_valid && pins.i_hp_rd_valid && pins.i_hp_rd_op == kRddGrantD) {
+      pairs++;
+      expect(env, pins.o_hp_rsp_ready && pins.o_hp_rd_ready, "GRANT tag %d and GRANT_D tag %d in one cycle: ready %d %d",
+             pins.i_hp_rsp_tag, pins.i_hp_rd_tag, pins.o_hp_rsp_ready, pins.o_hp_rd_ready);
+    }
+  });
+  for (int k = 0; k < 64; k++) {
+    int id = 1 + k % 8;
+    axi.write(axi.make_lines(id, base + 4 * k, 1, 0, env.rng));
+    axi.write(axi.make_write(id + 8, addr_of(base + 4 * k + 1) + 8, 1, 4, kBurstIncr, 0, env.rng));
+  }
+  settle(env);
+  expect(env, pairs >= 8, "GRANT and GRANT_D met in one cycle only %d times", pairs);
+  note(env, "GRANT and GRANT_D in one cycle %d times, %llu lines posted", pairs, ull(env.home.stats().writes));
 }
 
 }  // namespace tb
