@@ -21,6 +21,11 @@ uint64_t read_counter(Env& env, int counter) {
   return high << 32 | low;
 }
 
+// a wait that failed has logged its reason; later steps would only wait out their own limits
+void must(bool reached) {
+  if (!reached) throw WatchdogExpired();
+}
+
 // write data held off from the next cycle until release()
 class WdHold {
  public:
@@ -28,9 +33,11 @@ class WdHold {
     env.home.config().wd_hold.push_back({start_, kForever});
     index_ = env.home.config().wd_hold.size() - 1;
   }
-  void release() {
+  void release() { release_at(env_.cycle() + 1); }
+  // write data is accepted again from this cycle on
+  void release_at(uint64_t cycle) {
     HoldOff& hold = env_.home.config().wd_hold[index_];
-    hold.cycles = std::min(hold.cycles, env_.cycle() + 1 - start_);
+    hold.cycles = std::min(hold.cycles, cycle - start_);
   }
 
  private:
@@ -73,8 +80,8 @@ void tracker_wave(Env& env, const TrackerCensus& census, uint64_t base, int firs
   expect(env, all, "only %zu trackers requested at once behind held write data, expected %d", census.busy(),
          kNumTrackers);
   hold.release();
-  env.run_until([&] { return env.axi.queued_writes() == 0 && env.axi.writes_open() == 0; }, 100000,
-                "B of the tracker wave");
+  must(env.run_until([&] { return env.axi.queued_writes() == 0 && env.axi.writes_open() == 0; }, 100000,
+                     "B of the tracker wave"));
 }
 
 // nothing pending at either port, and the host port active
@@ -124,14 +131,14 @@ TB_TEST(t_reads_pinned, 2000000) {
       axi.write(axi.make_lines(id, first + done, count, 0, rng));
       done += count;
     }
-    env.run_until(
+    must(env.run_until(
         [&] {
           for (int i = 0; i < lines; i++) {
             if (!granted.count(first + i)) return false;
           }
           return true;
         },
-        20000, "grants of the held lines");
+        20000, "grants of the held lines"));
     env.step(40);
 
     // reads on the same ID, the first eight lines and some others read twice in a row
@@ -159,10 +166,10 @@ TB_TEST(t_reads_pinned, 2000000) {
     hold.release();
     axi.config().r_ready_percent = 5;
     for (int k = 0; k < 16; k++) axi.write(axi.make_lines(40 + k % 4, 0xC80000 + 0x1000 * round + 8 * k, 8, 0, rng));
-    env.run_until([&] { return axi.queued_writes() == 0 && axi.writes_open() == 0; }, 200000,
-                  "writes behind the held reads");
+    must(env.run_until([&] { return axi.queued_writes() == 0 && axi.writes_open() == 0; }, 200000,
+                       "writes behind the held reads"));
     axi.config().r_ready_percent = 100;
-    env.drain(100000);
+    must(env.drain(100000));
     for (uint64_t line : twice) {
       pairs++;
       if (!home_reads.count(line)) pairs_from_buffer++;
@@ -170,15 +177,15 @@ TB_TEST(t_reads_pinned, 2000000) {
 
     // a tracker still held for a read would keep the next write of its line waiting
     for (int k = 0; k < lines; k += 8) axi.write(axi.make_lines(50 + round, first + k, 8, 0, rng));
-    env.run_until([&] { return axi.queued_writes() == 0 && axi.writes_open() == 0; }, 50000,
-                  "second writes of the read lines");
+    must(env.run_until([&] { return axi.queued_writes() == 0 && axi.writes_open() == 0; }, 50000,
+                       "second writes of the read lines"));
     axi.read(read_of(50 + round, addr_of(first), lines - 1));
     read_lines += lines;
-    env.drain(100000);
+    must(env.drain(100000));
   }
 
   tracker_wave(env, census, 0xCC0000, 20);
-  env.drain(100000);
+  must(env.drain(100000));
   env.step(4);
   expect_idle(env, "after the reads and the tracker wave");
   uint64_t rd_buf = read_counter(env, kCntRdBuf);
@@ -422,9 +429,9 @@ TB_TEST(t_meet_read_other_id, 400000) {
     held_since[line] = cycle;
     axi.read(read_of(40 + static_cast<int>(line - base) % 4, addr_of(line), 0));
   });
-  std::vector<std::pair<uint64_t, Line>> seen;
+  std::vector<Line> seen;
   axi.r_hooks.push_back([&](uint64_t, const REvent& beat) {
-    if (beat.id >= 40 && beat.id < 44) seen.push_back({0, beat.data});
+    if (beat.id >= 40 && beat.id < 44) seen.push_back(beat.data);
   });
 
   for (int k = 0; k < count; k++) {
@@ -450,7 +457,7 @@ TB_TEST(t_meet_read_other_id, 400000) {
   expect(env, seen.size() == static_cast<size_t>(count), "%zu R beats on the reading IDs, expected %d", seen.size(), count);
   for (size_t k = 0; k < seen.size() && k < static_cast<size_t>(count); k++) {
     uint64_t line = base + k;
-    const Line& data = seen[k].second;
+    const Line& data = seen[k];
     expect(env, data == old_data[line] || data == new_data[line],
            "line 0x%llx read on another ID returned neither the old line nor the write's line", ull(line));
   }
@@ -547,12 +554,11 @@ TB_TEST(t_meet_snoop_posted, 400000) {
     uint64_t line = base + round;
     lines.push_back(line);
     WdHold hold(env);
-    uint64_t hold_start = env.cycle() + 1;
     env.axi.write(env.axi.make_lines(1 + round % 4, line, 1, 0, env.rng));
     env.run_until([&] { return env.ports().o_hp_wd_valid && env.ports().o_hp_wd_addr == line; }, 20000,
                   "write data presented");
     uint64_t release = env.cycle() + 10;
-    env.home.config().wd_hold.back().cycles = release - hold_start;
+    hold.release_at(release);
     uint64_t snoop_at = release + offset;
     if (offset <= 0) {
       env.agents.read_at(5, line, snoop_at);
@@ -560,7 +566,6 @@ TB_TEST(t_meet_snoop_posted, 400000) {
       spurious_at = snoop_at;
       spurious_line = line;
     }
-    (void)hold;
     env.drain(20000);
   }
   settle(env);
