@@ -28,5 +28,7 @@ SYNTH = mkdir -p $(SYNTH_OUT) && \
 	  grep 'SDC-002' $(SYNTH_OUT)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
 	fi
 
-# unit testbenches in the simulator, for dv/run_tests.py --sim-cmd
+# the second simulator, for dv/run_tests.py: a unit testbench compiled and run in four states
+# per seed (--sim2-unit), and the Verilator-compatible build of the harness (--sim2-verilate)
 UNIT_SIM = poppy sim -f {files} --top {top} --seed {seed} +seed={seed}
+VERILATE_SIM = poppy verilate
