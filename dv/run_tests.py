@@ -14,6 +14,8 @@ from pathlib import Path
 SEEDS = (1, 2, 3)
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique"]
+# results of the second simulator end in this
+SECOND = "@sim2"
 RESULT_LINE = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 CASE_LINE = re.compile(r"^\s*(PASS|FAIL)(?:ED)?:?\s+([^\s:]+)", re.M)
 
@@ -73,22 +75,33 @@ def build_unit(name, files, args):
 
 def unit(name, args):
     files = Path("dv/unit", name, "files.f")
-    sim = None if args.sim_cmd else build_unit(name, files, args)
-    if not (sim or args.sim_cmd):
+    sim = build_unit(name, files, args)
+    if not sim:
         return
     for seed in SEEDS:
         log = args.build / "test" / f"unit_{name}_seed{seed}.log"
-        if sim:
-            cmd = [str(sim), f"+seed={seed}", "+verilator+rand+reset+2"]
-            if args.coverage:
-                data = args.coverage / f"unit_{name}_seed{seed}.dat"
-                cmd.append(f"+verilator+coverage+file+{data}")
-        else:
-            cmd = args.sim_cmd.format(files=files, top=f"tb_{name}", seed=seed).split()
+        cmd = [str(sim), f"+seed={seed}", "+verilator+rand+reset+2"]
+        if args.coverage:
+            data = args.coverage / f"unit_{name}_seed{seed}.dat"
+            cmd.append(f"+verilator+coverage+file+{data}")
         code, text = run(cmd, log, args.timeout)
         status = verdict(code, text, lambda t: re.search(
             rf"^TEST PASSED seed={seed}\s*$", t, re.M))
         record(f"unit/{name}/seed{seed}", status, log)
+        if status != "pass" and args.first_fail:
+            return
+
+
+def second_unit(name, args):
+    """Compiles and runs a unit testbench in the second simulator, one command a seed."""
+    files = Path("dv/unit", name, "files.f")
+    for seed in SEEDS:
+        log = args.build / "test" / f"unit_{name}_seed{seed}_sim2.log"
+        cmd = args.sim2_unit.format(files=files, top=f"tb_{name}", seed=seed).split()
+        code, text = run(cmd, log, args.timeout)
+        status = verdict(code, text, lambda t: re.search(
+            rf"^TEST PASSED seed={seed}\s*$", t, re.M))
+        record(f"unit/{name}/seed{seed}{SECOND}", status, log)
         if status != "pass" and args.first_fail:
             return
 
@@ -115,34 +128,42 @@ def regs_header(args):
     record("regs_header", verdict(code, text, lambda t: True), log)
 
 
-def harness(args):
-    log = args.build / "test" / "tb.log"
+def harness(args, second=False):
+    suffix = SECOND if second else ""
+    log = args.build / "test" / ("tb_sim2.log" if second else "tb.log")
     if Path("dv/tb/Makefile").exists():
         cmd = ["make", "-C", "dv/tb", "test"]
     elif Path("dv/tb/tb.mk").exists():
         cmd = ["make", "-f", "dv/tb/tb.mk", "test"]
     else:
-        return record("tb", "missing", log, "no dv/tb/Makefile or dv/tb/tb.mk")
-    if args.coverage:
+        return record("tb" + suffix, "missing", log, "no dv/tb/Makefile or dv/tb/tb.mk")
+    if second:
+        # its own build folder, with the second simulator's Verilator-compatible command
+        cmd += [f"BUILD={(args.build / 'tb_sim2').resolve()}", f"VERILATOR={args.sim2_verilate}"]
+    elif args.coverage:
         cmd += [f"BUILD={(args.build / 'tb').resolve()}", f"COVERAGE_DIR={args.coverage.resolve()}"]
     code, text = run(cmd, log, args.tb_timeout)
     counts = RESULT_LINE.findall(text)
     cases = CASE_LINE.findall(text)
     if code is None or code < 0:
-        return record("tb", verdict(code, text, None), log)
+        return record("tb" + suffix, verdict(code, text, None), log)
     if not counts:
-        return record("tb", "no-result", log, "no 'N passed, M failed' line")
+        return record("tb" + suffix, "no-result", log, "no 'N passed, M failed' line")
     passed, failed = map(int, counts[-1])
     if cases and len(cases) != passed + failed:
-        record("tb", "fail", log, "per-test lines disagree with the closing line")
+        record("tb" + suffix, "fail", log, "per-test lines disagree with the closing line")
     for word, case in cases:
-        record(f"tb/{case}", "pass" if word == "PASS" else "fail", log)
+        record(f"tb/{case}{suffix}", "pass" if word == "PASS" else "fail", log)
     if not cases:
         for index in range(passed + failed):
-            record(f"tb/{index + 1}", "pass" if index < passed else "fail", log,
+            record(f"tb/{index + 1}{suffix}", "pass" if index < passed else "fail", log,
                    "" if index < passed else "harness names no failing test")
     if code != 0 and failed == 0:
-        record("tb", "fail", log, f"exit code {code} with no failed test")
+        record("tb" + suffix, "fail", log, f"exit code {code} with no failed test")
+
+
+def second_harness(args):
+    harness(args, second=True)
 
 
 def known_issues(path):
@@ -171,23 +192,28 @@ def main():
                         help="stop a unit's seeds at its first failure")
     parser.add_argument("--quick-build", action="store_true",
                         help="compile the unit models without optimization")
-    parser.add_argument("--sim-cmd", help="one command that compiles and runs a unit "
-                        "testbench, with {files}, {top} and {seed}")
+    parser.add_argument("--sim2-unit", help="also run the unit testbenches in the second "
+                        "simulator, by one command that compiles and runs a testbench, with "
+                        "{files}, {top} and {seed}; its results end in " + SECOND)
+    parser.add_argument("--sim2-verilate", help="also build and run the harness with this "
+                        "Verilator-compatible command of the second simulator")
     parser.add_argument("--json", type=Path, help="write the results here")
     parser.add_argument("--coverage", type=Path, help="build with line and branch coverage "
                         "and write one coverage file a run into this folder")
     args = parser.parse_args()
-    if args.coverage and args.sim_cmd:
-        print("error: --coverage needs the Verilator builds, not --sim-cmd", file=sys.stderr)
+    if args.coverage and (args.sim2_unit or args.sim2_verilate):
+        print("error: --coverage takes the Verilator builds alone", file=sys.stderr)
         return 1
     if args.coverage:
         args.coverage.mkdir(parents=True, exist_ok=True)
 
-    groups = {f"unit/{p.parent.name}": (unit, p.parent.name)
-              for p in sorted(Path("dv/unit").glob("*/files.f"))}
-    if not args.sim_cmd:
-        groups.update({"refmodel": (refmodel,), "regs_header": (regs_header,),
-                       "tb": (harness,)})
+    units = [p.parent.name for p in sorted(Path("dv/unit").glob("*/files.f"))]
+    groups = {f"unit/{name}": (unit, name) for name in units}
+    groups.update({"refmodel": (refmodel,), "regs_header": (regs_header,), "tb": (harness,)})
+    if args.sim2_verilate:
+        groups[f"tb{SECOND}"] = (second_harness,)
+    if args.sim2_unit:
+        groups.update({f"unit/{name}{SECOND}": (second_unit, name) for name in units})
     chosen = [g for g in groups if not args.only or any(fnmatch.fnmatch(g, p) for p in args.only)]
     if not chosen:
         print(f"error: no test group matches {args.only}", file=sys.stderr)
