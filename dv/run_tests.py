@@ -17,7 +17,8 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
 # results of the second simulator end in this
 SECOND = "@sim2"
 RESULT_LINE = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
-CASE_LINE = re.compile(r"^\s*(PASS|FAIL)(?:ED)?:?\s+([^\s:]+)", re.M)
+CASE_LINE = re.compile(r"^\s*(PASS|FAIL)(?:ED)?:?\s+([^\s:]+)"
+                       r"(?:.*, log \S*/(\S+)\.log$)?", re.M)
 
 lock = threading.Lock()
 results = {}
@@ -152,8 +153,12 @@ def harness(args, second=False):
     passed, failed = map(int, counts[-1])
     if cases and len(cases) != passed + failed:
         record("tb" + suffix, "fail", log, "per-test lines disagree with the closing line")
-    for word, case in cases:
-        record(f"tb/{case}{suffix}", "pass" if word == "PASS" else "fail", log)
+    for word, case, run_log in cases:
+        # a run with options (t_random --full) keeps them in its name, apart from the plain run
+        stem = case.replace("/", "_")
+        options = run_log[len(stem):].strip("_") if run_log.startswith(stem) else ""
+        name = f"tb/{case}/{options}" if options else f"tb/{case}"
+        record(name + suffix, "pass" if word == "PASS" else "fail", log)
     if not cases:
         for index in range(passed + failed):
             record(f"tb/{index + 1}{suffix}", "pass" if index < passed else "fail", log,
