@@ -57,11 +57,15 @@ lint-format:
 	done; \
 	exit $$status
 
-test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)
+# the unit testbenches and the harness run in Verilator and again in the second simulator
+SIM2_ARGS = --sim2-unit '$(UNIT_SIM)' --sim2-verilate '$(VERILATE_SIM)'
 
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) $(SIM2_ARGS)
+
+# the second simulator's runs of make test alone
 test-sim:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --only 'unit/*' --sim-cmd '$(UNIT_SIM)'
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --only '*@sim2' $(SIM2_ARGS)
 
 # the test runs again with line and branch coverage, reported even when a run fails
 coverage:
