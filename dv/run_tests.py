@@ -99,7 +99,11 @@ def second_unit(name, args):
     for seed in SEEDS:
         log = args.build / "test" / f"unit_{name}_seed{seed}_sim2.log"
         cmd = args.sim2_unit.format(files=files, top=f"tb_{name}", seed=seed).split()
-        code, text = run(cmd, log, args.timeout)
+        try:
+            code, text = run(cmd, log, args.timeout)
+        except OSError as error:
+            record(f"unit/{name}/seed{seed}{SECOND}", "missing", log, error.strerror)
+            continue
         status = verdict(code, text, lambda t: re.search(
             rf"^TEST PASSED seed={seed}\s*$", t, re.M))
         record(f"unit/{name}/seed{seed}{SECOND}", status, log)
