@@ -385,6 +385,16 @@ module bnt_ord_fv
 
   bnt_fv_assert u_inv_pick (.i_ok(!i_rst_n || ($countones(u_ord.u_rlx.pick_r) <= 1)));
 
+  // the head vector and each tracker's chain, kept beside the head indexes
+  bnt_fv_assert u_inv_head_vec (
+      .i_ok(!i_rst_n || (u_ord.u_chain.head_vec_r == u_ord.u_chain.head_vec))
+  );
+  for (genvar i = 0; i < NTRK; i++) begin : g_chain_of
+    bnt_fv_assert u_inv_chain_of (
+        .i_ok(!i_rst_n || (u_ord.u_chain.chain_r[i] == u_props.chain_r[i]))
+    );
+  end
+
   // with the home and the buffer always ready the write-data pipeline never stalls
   if (PROGRESS) begin : g_flow
     bnt_fv_assert u_inv_flow (

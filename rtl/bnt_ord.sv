@@ -77,11 +77,14 @@ module bnt_ord
   // tracker vectors
   logic [   NTRK-1:0] committed;
   logic [   NTRK-1:0] relaxed;
+  logic [   NTRK-1:0] starve_rdy;
   logic [   NTRK-1:0] burst_bit           [BURST_W];
 
   // chains
   logic [ NCHAIN-1:0] head_vld;
   logic [     TW-1:0] head_idx            [ NCHAIN];
+  logic [   NTRK-1:0] head_onehot         [ NCHAIN];
+  logic [BURST_W-1:0] head_burst          [ NCHAIN];
   logic [ NCHAIN-1:0] head_ready;
   logic [ NCHAIN-1:0] take;
 
@@ -101,13 +104,16 @@ module bnt_ord
 
   // starved grant and cut-through
   logic [ NCHAIN-1:0] head_starve_rdy;
-  logic [ NCHAIN-1:0] starve_take;
+  logic [ NCHAIN-1:0] starve_match;
   logic [BURST_W-1:0] starve_burst;
   logic               starve_sel;
   logic               cut_ok;
   logic               cut_sel;
   logic               strict_sel;
   logic               rlx_sel;
+  logic               strict_free;
+  logic               rlx_free;
+  logic [ NCHAIN-1:0] take_free;
 
   // commit queue room
   logic [  CNT_W-1:0] cq_count;
@@ -120,7 +126,9 @@ module bnt_ord
   always_comb begin
     for (int i = 0; i < NTRK; i++) begin
       committed[i] = i_trk[i].committed;
-      relaxed[i]   = i_trk[i].relaxed;
+      relaxed[i] = i_trk[i].relaxed;
+      starve_rdy[i] = !i_trk[i].committed && i_trk[i].starved && i_trk[i].data_done &&
+          (i_trk[i].full || i_trk[i].be_only);
       for (int b = 0; b < BURST_W; b++) begin
         burst_bit[b][i] = i_trk[i].burst[b];
       end
@@ -144,6 +152,7 @@ module bnt_ord
       .o_head_idx   (head_idx),
       .o_head_ready (head_ready),
       .o_head       (o_head),
+      .o_head_onehot(head_onehot),
       .i_take       (take),
       .o_unlink     (o_unlink)
   );
@@ -161,13 +170,22 @@ module bnt_ord
       .o_gnt_idx  (unused_strict_chain)
   );
 
+  // burst of each chain's head
+  always_comb begin
+    for (int c = 0; c < NCHAIN; c++) begin
+      for (int b = 0; b < BURST_W; b++) begin
+        head_burst[c][b] = |(head_onehot[c] & burst_bit[b]);
+      end
+    end
+  end
+
   always_comb begin
     strict_idx   = '0;
     strict_burst = '0;
     for (int c = 0; c < NCHAIN; c++) begin
       if (strict_gnt[c]) begin
         strict_idx   = strict_idx | head_idx[c];
-        strict_burst = strict_burst | i_trk[head_idx[c]].burst;
+        strict_burst = strict_burst | head_burst[c];
       end
     end
   end
@@ -224,31 +242,32 @@ module bnt_ord
   end
 
   // starved head at its grant goes first
-  // The grant index is only compared with each chain head, because the grant arrives late
-  // in the cycle. The head's own state comes from registers.
+  // The grant's tag is compared with each chain's registered head. The grant's valid waits
+  // for the outstanding-request lookup, so it only chooses between the starved commit and
+  // the commit formed as if no grant came.
   always_comb begin
     starve_burst = '0;
     for (int c = 0; c < NCHAIN; c++) begin
-      head_starve_rdy[c] = head_vld[c] && !committed[head_idx[c]] &&
-          i_trk[head_idx[c]].starved && i_trk[head_idx[c]].data_done &&
-          (i_trk[head_idx[c]].full || i_trk[head_idx[c]].be_only);
-      starve_take[c] = i_grant_valid && head_starve_rdy[c] && (head_idx[c] == i_grant_idx);
-      if (starve_take[c]) begin
-        starve_burst = starve_burst | i_trk[head_idx[c]].burst;
+      head_starve_rdy[c] = |(head_onehot[c] & starve_rdy);
+      starve_match[c] = head_starve_rdy[c] && (head_idx[c] == i_grant_idx);
+      if (starve_match[c]) begin
+        starve_burst = starve_burst | head_burst[c];
       end
     end
   end
 
-  assign starve_sel = |starve_take;
+  assign starve_sel = i_grant_valid && (|starve_match);
 
   // cut-through of a whole head line on its segment write
   assign cut_ok = i_wseg_done && o_head[i_wseg_idx] && (i_trk[i_wseg_idx].own == OWN_HELD) &&
       !i_trk[i_wseg_idx].upg && (&i_wseg_mask) && !i_snp_blk[i_wseg_idx] && (cq_count == '0) && room;
 
   // one commit a cycle
+  assign strict_free = strict_any && room && !cut_ok;
+  assign rlx_free = rlx_valid && room && !cut_ok && !strict_any;
   assign cut_sel = cut_ok && !starve_sel;
-  assign strict_sel = strict_any && room && !starve_sel && !cut_ok;
-  assign rlx_sel = rlx_valid && room && !starve_sel && !cut_ok && !strict_any;
+  assign strict_sel = strict_free && !starve_sel;
+  assign rlx_sel = rlx_free && !starve_sel;
 
   always_comb begin
     o_commit_idx = rlx_idx;
@@ -279,12 +298,14 @@ module bnt_ord
   // chain heads that move with this commit
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
-      take[c] = starve_take[c] || (head_vld[c] && (
-          (cut_sel && (head_idx[c] == i_wseg_idx)) ||
-          (strict_sel && strict_gnt[c]) ||
-          (rlx_sel && rlx_onehot[head_idx[c]])));
+      take_free[c] = head_vld[c] && (
+          (cut_ok && (head_idx[c] == i_wseg_idx)) ||
+          (strict_free && strict_gnt[c]) ||
+          (rlx_free && |(head_onehot[c] & rlx_onehot)));
     end
   end
+
+  assign take = starve_sel ? starve_match : take_free;
 
   // commit queue and write data
   bnt_ord_cq #(

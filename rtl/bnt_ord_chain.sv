@@ -21,9 +21,10 @@ module bnt_ord_chain
 
     // chain heads
     output logic [NCHAIN-1:0] o_head_vld,
-    output logic [    TW-1:0] o_head_idx  [NCHAIN],
+    output logic [    TW-1:0] o_head_idx   [NCHAIN],
     output logic [NCHAIN-1:0] o_head_ready,
     output logic [  NTRK-1:0] o_head,
+    output logic [  NTRK-1:0] o_head_onehot[NCHAIN],
 
     // the head of each set chain commits in this cycle
     input  logic [NCHAIN-1:0] i_take,
@@ -33,12 +34,14 @@ module bnt_ord_chain
   logic [NCHAIN-1:0] vld_r;
   logic [NCHAIN-1:0] nvld_r;
   logic [NCHAIN-1:0] ready_r;
-  logic [    TW-1:0] head_r     [NCHAIN];
-  logic [    TW-1:0] nhead_r    [NCHAIN];
-  logic [    TW-1:0] tail_r     [NCHAIN];
-  logic [    TW-1:0] next_r     [  NTRK];
+  logic [    TW-1:0] head_r       [NCHAIN];
+  logic [    TW-1:0] nhead_r      [NCHAIN];
+  logic [    TW-1:0] tail_r       [NCHAIN];
+  logic [    TW-1:0] next_r       [  NTRK];
   logic [  NTRK-1:0] next_vld_r;
   logic [  NTRK-1:0] unlink_r;
+  logic [  NTRK-1:0] head_vec_r;
+  logic [    CW-1:0] chain_r      [  NTRK];
 
   logic [NCHAIN-1:0] append;
   logic [NCHAIN-1:0] hop;
@@ -49,19 +52,34 @@ module bnt_ord_chain
   logic [NCHAIN-1:0] mv_vld;
   logic [NCHAIN-1:0] mv_nvld;
   logic [NCHAIN-1:0] mv_ready;
-  logic [    TW-1:0] mv_head    [NCHAIN];
-  logic [    TW-1:0] mv_nhead   [NCHAIN];
+  logic [    TW-1:0] mv_head      [NCHAIN];
+  logic [    TW-1:0] mv_nhead     [NCHAIN];
   logic [NCHAIN-1:0] st_vld;
   logic [NCHAIN-1:0] st_nvld;
   logic [NCHAIN-1:0] st_ready;
-  logic [    TW-1:0] st_head    [NCHAIN];
-  logic [    TW-1:0] st_nhead   [NCHAIN];
-  logic [    TW-1:0] head_nxt   [NCHAIN];
-  logic [    TW-1:0] nhead_nxt  [NCHAIN];
+  logic [    TW-1:0] st_head      [NCHAIN];
+  logic [    TW-1:0] st_nhead     [NCHAIN];
+  logic [    TW-1:0] head_nxt     [NCHAIN];
+  logic [    TW-1:0] nhead_nxt    [NCHAIN];
   logic [  NTRK-1:0] unlink_nxt;
   logic [  NTRK-1:0] head_vec;
+  logic [  NTRK-1:0] head_vec_nxt;
+  logic [  NTRK-1:0] head_onehot  [NCHAIN];
+  logic [  NTRK-1:0] hop_in;
+  logic              alloc_head;
   logic              tail_vld;
   logic [    TW-1:0] tail_idx;
+
+  // each chain's head as a one-hot vector
+  // The head vector and each tracker's chain are registers, so the per-chain lookups of
+  // tracker state are and-or trees that start at flops, with no decode of head_r.
+  always_comb begin
+    for (int c = 0; c < NCHAIN; c++) begin
+      for (int i = 0; i < NTRK; i++) begin
+        head_onehot[c][i] = head_vec_r[i] && (chain_r[i] == CW'(c));
+      end
+    end
+  end
 
   // head moves and prefetched next head
   // Both outcomes are formed from registers first, and the late take only selects.
@@ -69,7 +87,7 @@ module bnt_ord_chain
     unlink_nxt = '0;
     for (int c = 0; c < NCHAIN; c++) begin
       append[c] = i_alloc_done && (i_alloc_chain == CW'(c));
-      hop[c] = vld_r[c] && i_committed[head_r[c]];
+      hop[c] = |(head_onehot[c] & i_committed);
       adv[c] = vld_r[c] && (hop[c] || i_take[c]);
 
       // head moves
@@ -104,7 +122,7 @@ module bnt_ord_chain
         st_nvld[c]  = 1'b1;
         st_nhead[c] = i_alloc_idx;
       end
-      st_ready[c]  = vld_r[c] && i_cready[head_r[c]];
+      st_ready[c]  = |(head_onehot[c] & i_cready);
 
       vld_nxt[c]   = adv[c] ? mv_vld[c] : st_vld[c];
       nvld_nxt[c]  = adv[c] ? mv_nvld[c] : st_nvld[c];
@@ -112,9 +130,35 @@ module bnt_ord_chain
       nhead_nxt[c] = adv[c] ? mv_nhead[c] : st_nhead[c];
       ready_nxt[c] = adv[c] ? mv_ready[c] : st_ready[c];
 
-      if (adv[c]) begin
-        unlink_nxt[head_r[c]] = 1'b1;
+      unlink_nxt   = unlink_nxt | (head_onehot[c] & {NTRK{adv[c]}});
+    end
+  end
+
+  // head vector, changed only by the chains that move
+  always_comb begin
+    hop_in = '0;
+    for (int c = 0; c < NCHAIN; c++) begin
+      if (adv[c] && nvld_r[c]) begin
+        hop_in[nhead_r[c]] = 1'b1;
       end
+    end
+  end
+
+  assign alloc_head = i_alloc_done &&
+      (!vld_r[i_alloc_chain] || (adv[i_alloc_chain] && !nvld_r[i_alloc_chain]));
+
+  always_comb begin
+    head_vec_nxt = (head_vec_r & ~unlink_nxt) | hop_in;
+    if (alloc_head) begin
+      head_vec_nxt[i_alloc_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_vec_r <= '0;
+    end else begin
+      head_vec_r <= head_vec_nxt;
     end
   end
 
@@ -166,7 +210,18 @@ module bnt_ord_chain
     end
   end
 
-  // heads, as seen by the other units
+  // chain of each tracker
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NTRK; i++) begin
+        chain_r[i] <= '0;
+      end
+    end else if (i_alloc_done) begin
+      chain_r[i_alloc_idx] <= i_alloc_chain;
+    end
+  end
+
+  // heads decoded from the index registers, for the checks
   always_comb begin
     head_vec = '0;
     for (int c = 0; c < NCHAIN; c++) begin
@@ -176,17 +231,18 @@ module bnt_ord_chain
     end
   end
 
-  assign o_head = head_vec & ~i_committed;
+  assign o_head = head_vec_r & ~i_committed;
 
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
-      o_head_ready[c] = ready_r[c] && vld_r[c] && i_cready[head_r[c]] && !i_snp_blk[head_r[c]];
+      o_head_ready[c] = ready_r[c] && |(head_onehot[c] & i_cready & ~i_snp_blk);
     end
   end
 
   assign o_head_vld = vld_r;
+  assign o_head_onehot = head_onehot;
   assign o_head_idx = head_r;
-  assign o_unlink   = unlink_r;
+  assign o_unlink = unlink_r;
 
   // a new tracker is in no chain
   for (genvar c = 0; c < NCHAIN; c++) begin : g_chain_check
@@ -196,11 +252,16 @@ module bnt_ord_chain
     a_take_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take[c] |-> vld_r[c] && !i_committed[head_r[c]]);
+    a_head_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_onehot[c] == (vld_r[c] ? (NTRK'(1) << head_r[c]) : '0));
     a_next_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       vld_r[c] && nvld_r[c] |-> next_vld_r[head_r[c]] && next_r[head_r[c]] == nhead_r[c]);
   end
 
+  a_head_vec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_vec_r == head_vec);
   a_heads_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       head_vec
