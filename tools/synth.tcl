@@ -60,11 +60,24 @@ proc worst_slack {file} {
 }
 
 # units by their top-level instance
+# After synthesis the netlist is flat and only registers and macros keep the path of their
+# instance, so a unit's gates cannot be counted, and the column counts its registers.
 set units {}
-foreach cell [get_cells *] {
+set top_registers 0
+foreach cell [all_registers -cells] {
+  if {[get_property $cell is_macro]} { continue }
   set name [get_full_name $cell]
   set dot [string first . $name]
-  if {$dot > 0} { dict incr units [string range $name 0 [expr {$dot - 1}]] }
+  if {$dot > 0} {
+    dict incr units [string range $name 0 [expr {$dot - 1}]]
+  } else {
+    incr top_registers
+  }
+}
+set unit_registers $top_registers
+foreach unit [dict keys $units] { incr unit_registers [dict get $units $unit] }
+if {$unit_registers != [figure $out/results.txt registers]} {
+  error "registers by unit add up to $unit_registers, not [figure $out/results.txt registers]"
 }
 set rows {}
 foreach unit [lsort [dict keys $units]] {
@@ -73,6 +86,7 @@ foreach unit [lsort [dict keys $units]] {
   report_checks -to [get_cells $unit.*] >> $file
   lappend rows [list $unit [dict get $units $unit] [worst_slack $file]]
 }
+if {$top_registers} { lappend rows [list "(top)" $top_registers -] }
 foreach {group ends} [list inputs [list -from [all_inputs -no_clocks]] outputs [list -to [all_outputs]]] {
   set file $out/paths_$group.txt
   report_checks {*}$ends -path_count 10 -format end > $file
@@ -91,6 +105,6 @@ puts $summary "cells [figure $out/results.txt cells] ([figure $out/results.txt r
 puts $summary "area [figure $out/results.txt area] (macros included)"
 puts $summary "worst slack [figure $out/results.txt {worst slack}],\
   total negative slack [figure $out/results.txt {total negative slack}]"
-puts $summary [format "%-12s %8s %12s" unit cells "worst slack"]
-foreach row $rows { puts $summary [format "%-12s %8s %12s" {*}$row] }
+puts $summary [format "%-12s %9s %12s" unit registers "worst slack"]
+foreach row $rows { puts $summary [format "%-12s %9s %12s" {*}$row] }
 close $summary
