@@ -353,8 +353,18 @@ needs an upgrade. The opcode follows these rules:
 
 Read entries offer RD_ONCE requests through rdreq. The interface requires requests to be
 issued fairly among trackers and read entries, and a request with no competition to be
-presented within 2 cycles of the first cycle in which its tracker may request. The arbiter's
-structure and its pipelining are left to bnt_req's design within those rules.
+presented within 2 cycles of the first cycle in which its tracker may request. bnt_req picks
+by round robin over the trackers and the read requests and registers the pick. From the next
+cycle on the pick is checked against live state. A pick that still holds is loaded into the
+request output register once that register is free, a pick that no longer holds is dropped,
+and a new pick is made in the cycle the old one leaves. The head flags it reads come from
+bnt_ord's registered head vector.
+
+Every round-robin arbiter over more than 16 requests (this one, the relaxed arbiter, the
+release pick, the merge pick and the B response pick) finds the first group of eight that
+holds a request above the pointer, then the first request in that group. The grants follow
+the order of one flat round robin, and each late select drives one group of eight or the
+vector of groups instead of every request.
 
 On the response channel a GRANT for a tracker with an OWN outstanding becomes the grant
 event. On the read-data channel a GRANT_D becomes the grant event with data, and its data and
@@ -374,16 +384,31 @@ head moves past trackers, bnt_ord raises their bits of o_unlink.
 
 Commit selection does not search the trackers in one cycle. Each chain keeps a registered
 head-ready flag and a prefetched next head. Strict commits are chosen by a 16-way arbiter
-over the chains, and relaxed lines come from a separate pipelined arbiter that takes the
-commit slot only when no head is ready. At most one line commits a cycle. A tracker commits
-in cycle t only if o_cready is set for it in cycle t and its snp_blk bit is clear, so a loss
-in cycle t stops its commit from cycle t+1 on. The one exception is a starved line, which
-commits in its grant's handshake cycle. bnt_ord watches the grant event for it, and it uses
-the commit-queue entry reserved for its chain. For the commit bound in the interface, the
+over the chains, and relaxed lines come from a separate arbiter that takes the commit slot
+only when no head is ready. At most one line commits a cycle. A tracker commits in cycle t
+only if o_cready is set for it in cycle t and its snp_blk bit is clear, so a loss in cycle t
+stops its commit from cycle t+1 on. The one exception is a starved line, which commits in
+its grant's handshake cycle. bnt_ord watches the grant event for it, and it uses the
+commit-queue entry reserved for its chain. For the commit bound in the interface, the
 arbiter passes over a ready head at most once per other chain, and a ready head with no
 competition commits within 2 cycles of its grant's handshake, one cycle for the grant to
-reach the tracker and one for the registered head-ready flag. The relaxed arbiter's pipeline
-is left to bnt_ord's design.
+reach the tracker and one for the registered head-ready flag.
+
+Besides each chain's head index, bnt_ord keeps the heads of all chains as a registered
+vector, which drives o_head, and the chain of every tracker from its allocation. A chain's
+head is then a one-hot vector formed from flops, and the per-chain reads of tracker state
+(committed, o_cready, snp_blk, starvation and burst) are and-or trees over it, with no decode
+of a head index.
+
+The relaxed arbiter picks one cycle ahead. It keeps a registered vector of the relaxed lines
+that are ready and are not heads, picks one line from it by round robin, and registers the
+pick. In the next cycle the pick commits only if o_cready is still set for it and its
+snp_blk bit is clear. The line it picked is left out of the following pick.
+
+The grant event is valid late in the cycle, once bnt_req has found an OWN outstanding for the
+tag. bnt_ord compares the grant's index with the head of every chain whose head is a starved
+line ready to commit, and it forms the other commit sources as if no grant came. The grant's
+valid then only chooses between the starved commit and that outcome.
 
 A commit pushes the line into the commit queue (CQ_DEPTH entries) and passes the token on.
 The queue reads each line's data slot from the buffer, with its mask, and sends WB or
