@@ -115,26 +115,29 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 251,906, of them 39,810 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,831 um2 |
-| worst setup slack | -76 ps (target 0, missed) |
-| total negative slack | -2.39 ns |
+| cells | 249,099, of them 40,453 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,608 um2 |
+| worst setup slack | -2 ps (target 0, missed) |
+| total negative slack | -2 ps, one endpoint |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 64 ps to spare |
 
-| unit | cells | worst slack (ps) | worst path |
+| unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_ord | 4,326 | -76 | relaxed-pick arbiter pointer, from the registered pick |
-| (inputs) | | -7 | i_hp_rsp_tag to the chain-head update (starved commit in the grant's cycle) |
-| bnt_trk | 16,102 | 3 | release pick |
-| bnt_axi_in | 9,225 | 15 | read splitter line-address increment |
-| bnt_buf | 1,954 | 16 | merge arbiter pointer |
-| bnt_req | 1,249 | 39 | request pick from the chain heads |
-| bnt_csr | 1,856 | 234 | |
-| bnt_rd | 2,953 | 317 | |
-| bnt_snp | 2,154 | 1,254 | |
+| bnt_buf | 1,945 | -2 | bnt_rd's read lookup through the read-port grant to the RAM wrapper's same-slot compare |
+| bnt_axi_in | 9,225 | 3 | read splitter line-address increment |
+| bnt_ord | 4,966 | 3 | i_hp_rsp_tag to the head vector (starved commit in the grant's cycle) |
+| (inputs) | | 3 | i_hp_rsp_tag to bnt_ord's head vector |
+| bnt_trk | 16,102 | 122 | free vector of the tracker pool |
+| bnt_csr | 1,856 | 141 | |
+| bnt_req | 1,249 | 230 | request pick |
+| bnt_rd | 2,956 | 253 | |
+| bnt_snp | 2,154 | 1,345 | |
 
-Two attempts at the failing paths took the worst slack from -267 ps to -110 ps and then to
--76 ps. The remaining miss is in the known-issues list. Placement and routing have not been
-run.
+The unit rows count registers, because the netlist is flat after synthesis and only registers
+keep the name of their unit. Two attempts at the failing paths took the worst slack from
+-267 ps to -110 ps and then to -76 ps. Two more, on bnt_ord and the round-robin arbiters, took
+it to -132 ps and then to -2 ps. The remaining miss is in the known-issues list. Placement and
+routing have not been run.
 
 ## Known issues
 
