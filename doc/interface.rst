@@ -50,7 +50,7 @@ design must also work at NTRK = 4 and NCHAIN = 2, the size for formal proofs.
      - Free slots that W data and reads leave for old data.
    * - AGE_LIMIT
      - 32
-     - Cycles after which a waiting merge or buffer read for R takes priority.
+     - Cycles after which a waiting buffer read for R takes priority.
    * - NUM_WIN
      - 8
      - Stash steering windows.
@@ -328,10 +328,10 @@ A read is then split into lines, one for every run of consecutive beats on one l
 order. Each line is served in one of three ways, chosen by the oldest tracker of the line that
 is still active:
 
-* The tracker is committed, not posted, and holds the whole line (all 64 bytes written, or
-  merged with the old data). The line is copied from the buffer.
-* The tracker is committed and not posted, and does not hold the whole line. The read waits
-  until the line posts and then sends RD_ONCE.
+* The tracker is committed, not posted, and all 64 bytes of its line were written by the
+  device. The line is copied from the buffer.
+* The tracker is committed and not posted, and the device wrote only part of its line (a line
+  merged with old data included). The read waits until the line posts and then sends RD_ONCE.
 * In every other case the read sends RD_ONCE.
 
 At most NUM_RD read lines are in flight to the home at once. R beats are returned in AR
@@ -642,7 +642,7 @@ cycle applies first.
      - unchanged, the write follows
 
 INV_DATA carries the data and poison of the tracker's last GRANT_D. A tracker that loses
-ownership discards any merge of old data and re-requests. If it lost during an upgrade, its
+ownership discards the old data it holds and re-requests. If it lost during an upgrade, its
 outstanding OWN_D serves as the re-request.
 
 The response to a snoop handshaken in cycle t is presented (o_hp_sr_valid high) in cycle
@@ -753,12 +753,12 @@ at the line's commit, which comes no later than t0 + T with
      - NTRK + NUM_RD - 1 = 143
    * - H
      - cycles from a grant's handshake to the commit it allows when no snoop comes
-     - 2, or 6 for a merged line
-     - 2 + (AGE_LIMIT + 4) + 2 (NCHAIN - 1) = 68
+     - 2
+     - 2 + 2 (2 (NCHAIN - 1) + 1) = 64
    * - W_s
      - cycles the starved request waits for its reserved commit-queue entry
      - 0
-     - CQ_DEPTH = 32
+     - 2 CQ_DEPTH = 64
 
 The bound assumes these figures of the bridge, which the design must meet:
 
@@ -766,8 +766,6 @@ The bound assumes these figures of the bridge, which the design must meet:
   later than 2 cycles after the first cycle in which it may request.
 * A ready head with no other line competing for the commit commits no later than 2 cycles
   after the handshake of its grant.
-* The merge of a line with its GRANT_D data takes at most 4 cycles when the buffer ports are
-  free, and an aged merge takes at most 4 cycles more.
 * Commit selection passes over a ready head at most once for every other chain, plus at most
   one starved commit of every other chain.
 
@@ -780,8 +778,9 @@ It rests on these assumptions about the home and the agent:
   and the snoop response channel is free when the line is snooped. Every cycle that it holds
   one of them off adds one cycle to T.
 * The agent may take the line at any time from the grant's handshake cycle on.
-* For the worst-case H, inbound data and older aged merges leave the buffer's write port free
-  once the line's merge has aged. Every cycle that they take adds one cycle to T.
+* For the worst-case H and W_s, the commit queue frees an entry at least every 2 cycles,
+  because a merged line takes two buffer reads. Every cycle in which a snoop or an aged R read
+  takes the buffer's read port adds one cycle to T.
 
 A lost round runs from the first cycle in which the tracker may request to the first cycle in
 which it may request again. It takes at most 2 + Q cycles to the request's handshake, at most
@@ -793,10 +792,11 @@ takes at most W_s, then 2 + Q, then L cycles, and commits at the grant, so it la
 L + Q + W_s + 2 cycles. An upgrade, or a round that started before t0, takes the place of one
 of the three rounds and does not add one.
 
-At L = 80 the bound is 256 cycles for a full line and 264 cycles for a merged line when
-nothing competes, and 849 cycles in the worst case. The harness checks every write against
-the worst-case figure. A line's write-data message follows its commit within CQ_DEPTH + 1
-cycles while the home accepts write data every cycle. A later line of the same chain starts
+At L = 80 the bound is 256 cycles for a full or a merged line when nothing competes, and 873
+cycles in the worst case. The harness checks every write against the worst-case figure. A
+line's write-data message follows its commit within 2 CQ_DEPTH + 1 cycles while the home
+accepts write data every cycle, plus one cycle for every snoop and every aged R read that
+takes the buffer's read port in that time. A later line of the same chain starts
 its own count when it becomes the head.
 
 Ordering and invariants
@@ -894,11 +894,11 @@ Where requests meet
        chosen fairly among chains. A relaxed line commits only in a cycle with no ready head.
        Between a cut-through and another ready head the order is free.
    * - Buffer write port
-     - Inbound data first, then an aged merge, then W segments, then merges. A W segment
-       waits while the port is taken, and o_wready may fall.
+     - Inbound data first, then W segments. A W segment waits while the port is taken, and
+       o_wready may fall.
    * - Buffer read port
-     - Snoop data first, then an aged merge or aged R read, then the commit queue, then R,
-       then merges.
+     - Snoop data first, then an aged R read, then the commit queue, then R. A merged line
+       takes two reads of the commit queue, which need not be in consecutive cycles.
    * - GRANT and GRANT_D for different tags in one cycle
      - Both are taken.
    * - Two write bursts on different IDs
