@@ -179,6 +179,9 @@ module bnt_ord_fv
   localparam int QPTR_W = (QD > 1) ? $clog2(QD) : 1;
   localparam int QCNT_W = $clog2(QD + 1);
   localparam int SKID_IDX_LSB = STRB_W + DATA_W;
+  localparam int QUEUE_IDX_LSB = 2 * SLOT_W + 4;
+  localparam int QUEUE_MERGED = 3;
+  localparam int ENTRY_W = TW + 2 * SLOT_W + 4;
   localparam int POS_W = $clog2(NTRK + 1);
 
   logic [NTRK-1:0] listed;
@@ -188,6 +191,8 @@ module bnt_ord_fv
   logic [POS_W-1:0] chain_rank[NTRK];
   logic [NTRK-1:0] pos_vld;
   logic [TW-1:0] pos_idx[NTRK];
+  // cycles to the post, from the buffer reads still owed up to each line and its stage
+  logic [7:0] pos_left[NTRK];
   logic [QCNT_W+2:0] stages;
 
   assign unposted = u_props.committed_r & ~u_props.posted_r;
@@ -208,10 +213,13 @@ module bnt_ord_fv
   // lines in the write-data pipeline, oldest first
   always_comb begin
     int n;
+    int reads;
     n = 0;
+    reads = 0;
     pos_vld = '0;
     for (int p = 0; p < NTRK; p++) begin
-      pos_idx[p] = '0;
+      pos_idx[p]  = '0;
+      pos_left[p] = '0;
     end
     if (u_ord.u_cq.out_vld_r) begin
       pos_vld[0] = 1'b1;
@@ -222,31 +230,45 @@ module bnt_ord_fv
       if ((k < int'(u_ord.u_cq.u_skid.count_r)) && (n < NTRK)) begin
         pos_vld[n] = 1'b1;
         pos_idx[n] = u_ord.u_cq.u_skid.mem_r[u_ord.u_cq.u_skid.rptr_r^1'(k)][SKID_IDX_LSB+:TW];
+        pos_left[n] = 8'(k + 1);
         n = n + 1;
       end
     end
     if (u_ord.u_cq.read_vld_r && (n < NTRK)) begin
       pos_vld[n] = 1'b1;
       pos_idx[n] = u_ord.u_cq.read_meta_r[TW-1:0];
+      pos_left[n] = 8'(1);
       n = n + 1;
     end
     if (u_ord.u_cq.look_vld_r && (n < NTRK)) begin
+      reads = (u_ord.u_cq.look_merged_r && !u_ord.u_cq.look_second_r) ? 2 : 1;
       pos_vld[n] = 1'b1;
-      pos_idx[n] = u_ord.u_cq.look_meta_r[TW-1:0];
+      pos_idx[n] = u_ord.u_cq.look_idx_r;
+      pos_left[n] = 8'(reads + 1);
       n = n + 1;
     end
     for (int k = 0; k < NTRK; k++) begin
       if ((k < int'(u_ord.u_cq.u_queue.count_r)) && (n < NTRK)) begin
+        logic [ENTRY_W-1:0] entry;
+        entry = u_ord.u_cq.u_queue.mem_r[QPTR_W'((int'(u_ord.u_cq.u_queue.rptr_r)+k)%QD)];
+        reads = reads + (entry[QUEUE_MERGED] ? 2 : 1);
         pos_vld[n] = 1'b1;
-        pos_idx[n] = u_ord.u_cq.u_queue.mem_r[QPTR_W'((int'(u_ord.u_cq.u_queue.rptr_r)+k)%QD)];
+        pos_idx[n] = entry[QUEUE_IDX_LSB+:TW];
+        pos_left[n] = 8'(reads + 2);
         n = n + 1;
       end
+    end
+    if (u_ord.u_cq.ent_vld_r && (n < NTRK)) begin
+      pos_vld[n] = 1'b1;
+      pos_idx[n] = u_ord.u_cq.ent_idx_r;
+      pos_left[n] = 8'(reads + 2 + 3);
+      n = n + 1;
     end
   end
 
   assign stages = (QCNT_W + 3)'(u_ord.u_cq.out_vld_r) + (QCNT_W + 3)'(u_ord.u_cq.u_skid.count_r) +
       (QCNT_W + 3)'(u_ord.u_cq.read_vld_r) + (QCNT_W + 3)'(u_ord.u_cq.look_vld_r) +
-      (QCNT_W + 3)'(u_ord.u_cq.u_queue.count_r);
+      (QCNT_W + 3)'(u_ord.u_cq.u_queue.count_r) + (QCNT_W + 3)'(u_ord.u_cq.ent_vld_r);
 
   // queue and pipeline
   bnt_fv_assert u_inv_count (
@@ -257,6 +279,16 @@ module bnt_ord_fv
       .i_ok(!i_rst_n || ((3'(u_ord.u_cq.out_vld_r) + 3'(u_ord.u_cq.u_skid.count_r) +
           3'(u_ord.u_cq.read_vld_r)) <= 3'd3) && (u_ord.u_cq.u_skid.count_r <= 2'd2) &&
           (!u_ord.u_cq.out_vld_r ? (u_ord.u_cq.u_skid.count_r == '0) : 1'b1))
+  );
+  // the two reads of a merged line and the hold register between them
+  bnt_fv_assert u_inv_hold (
+      .i_ok(!i_rst_n || ((!u_ord.u_cq.look_second_r || (u_ord.u_cq.look_vld_r &&
+          u_ord.u_cq.look_merged_r && (u_ord.u_cq.hold_load_r || u_ord.u_cq.hold_vld_r))) &&
+          (!u_ord.u_cq.hold_load_r || (u_ord.u_cq.look_second_r && !u_ord.u_cq.hold_vld_r)) &&
+          (!u_ord.u_cq.hold_vld_r || u_ord.u_cq.look_second_r ||
+          (u_ord.u_cq.read_vld_r && u_ord.u_cq.read_merged_r)) &&
+          (!(u_ord.u_cq.read_vld_r && u_ord.u_cq.read_merged_r) || (u_ord.u_cq.hold_vld_r &&
+          !u_ord.u_cq.look_second_r && !u_ord.u_cq.hold_load_r))))
   );
   bnt_fv_assert u_inv_skid_ptr (
       .i_ok(!i_rst_n || (u_ord.u_cq.u_skid.wptr_r ==
@@ -385,20 +417,19 @@ module bnt_ord_fv
 
   bnt_fv_assert u_inv_pick (.i_ok(!i_rst_n || ($countones(u_ord.u_rlx.pick_r) <= 1)));
 
-  // with the home and the buffer always ready the write-data pipeline never stalls
+  // with the home and the buffer always ready the write-data pipeline never stalls, the
+  // buffer serves one read a cycle, and every line posts within its bound
   if (PROGRESS) begin : g_flow
     bnt_fv_assert u_inv_flow (
         .i_ok(!i_rst_n || ((u_ord.u_cq.u_skid.count_r == '0) &&
-            (u_ord.u_cq.u_queue.count_r <= QCNT_W'(1))))
+            (u_ord.u_cq.look_vld_r || (u_ord.u_cq.u_queue.count_r <= QCNT_W'(1)))))
     );
-    bnt_fv_assert u_inv_age (
-        .i_ok(!i_rst_n ||
-            ((!u_ord.u_cq.out_vld_r || (u_props.age_r[u_ord.u_cq.out_tag_r] <= 3)) &&
-            (!u_ord.u_cq.read_vld_r || (u_props.age_r[u_ord.u_cq.read_meta_r[TW-1:0]] <= 2)) &&
-            (!u_ord.u_cq.look_vld_r || (u_props.age_r[u_ord.u_cq.look_meta_r[TW-1:0]] <= 1)) &&
-            ((u_ord.u_cq.u_queue.count_r == '0) ||
-            (u_props.age_r[u_ord.u_cq.u_queue.mem_r[u_ord.u_cq.u_queue.rptr_r]] == '0))))
-    );
+    for (genvar p = 0; p < NTRK; p++) begin : g_left
+      bnt_fv_assert u_inv_left (
+          .i_ok(!i_rst_n || !pos_vld[p] ||
+              (32'(u_props.age_r[pos_idx[p]]) + 32'(pos_left[p]) <= 2 * NTRK + 3))
+      );
+    end
   end
 
   // reachability of the cases the properties speak about

@@ -63,7 +63,7 @@ module bnt_ord_props
   localparam int ROOM_W = $clog2(CQD + NTRK + 1) + 1;
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2);
   // the interface's bound from a commit to its write-data handshake
-  localparam int AGE_LIMIT_POST = CQD + 1;
+  localparam int AGE_LIMIT_POST = 2 * CQD + 1;
   localparam int AGE_W = $clog2(AGE_LIMIT_POST + 2);
 
   // per-tracker events
@@ -331,8 +331,7 @@ module bnt_ord_props
     bnt_fv_assume u_as_cready (
         .i_ok(!i_rst_n || (i_cready[i] == (act[i] && (i_trk[i].own == OWN_HELD) &&
             !i_trk[i].upg && i_trk[i].data_done && !i_trk[i].committed &&
-            (i_trk[i].full || (i_trk[i].need_d && i_trk[i].old_here && i_trk[i].merged) ||
-             i_trk[i].be_only))))
+            (i_trk[i].full || (i_trk[i].need_d && i_trk[i].old_here) || i_trk[i].be_only))))
     );
 
     // a starved request stays pending until its grant, and is written whole or by mask

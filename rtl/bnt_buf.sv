@@ -1,19 +1,10 @@
 module bnt_buf
   import bnt_pkg::*;
 #(
-    parameter int NTRK = NUM_TRK,
-    parameter int NSLOT = NUM_SLOT,
-    localparam int TW = $clog2(NTRK)
+    parameter int NSLOT = NUM_SLOT
 ) (
     input logic i_clk,
     input logic i_rst_n,
-
-    // tracker state, for merges
-    input  trk_t          i_trk        [NTRK],
-    input  logic          i_loss_valid,
-    input  logic [TW-1:0] i_loss_idx,
-    output logic          o_merge_valid,
-    output logic [TW-1:0] o_merge_idx,
 
     // slot pool
     output logic              o_wslot_vld,
@@ -256,204 +247,51 @@ module bnt_buf
     end
   end
 
-  // merge candidates
-  logic [  NTRK-1:0] merge_rdy;
-  logic [  NTRK-1:0] cand_r;
-  logic [  NTRK-1:0] cand_nxt;
-  logic [  NTRK-1:0] cand_gnt;
-  logic              cand_vld;
-  logic [    TW-1:0] cand_idx;
-
-  // merge read stage
-  logic              s1_vld_r;
-  logic [    TW-1:0] s1_idx_r;
-  logic [ AGE_W-1:0] s1_age_r;
-  logic [SLOT_W-1:0] s1_old_slot;
-  logic [SLOT_W-1:0] s1_data_slot;
-  logic              s1_ok;
-  logic              s1_aged;
-  logic              s1_load;
-  logic              s1_rd_req;
-
-  // merge write stage
-  logic              s2_vld_r;
-  logic              s2_held_r;
-  logic [    TW-1:0] s2_idx_r;
-  logic [SLOT_W-1:0] s2_slot_r;
-  logic [ AGE_W-1:0] s2_age_r;
-  logic              s2_poison_r;
-  logic [DATA_W-1:0] s2_data_r;
-  logic [STRB_W-1:0] s2_mask_r;
-  logic              s2_ok;
-  logic              s2_aged;
-
   // read port
   logic              r_aged;
   logic [ AGE_W-1:0] r_age_r;
-  logic              aged_pick_r;
   logic              gnt_snp;
   logic              gnt_cq;
   logic              gnt_r;
-  logic              gnt_merge;
   logic              rd_en;
   logic [SLOT_W-1:0] rd_slot;
-  logic [SLOT_W-1:0] rd_mask_slot;
   logic              rpoison;
 
   // write port
   logic              wseg_wr;
-  logic              merge_wr;
   logic              wr_en;
   logic [SLOT_W-1:0] wr_slot;
-  logic [STRB_W-1:0] wr_be;
   logic [DATA_W-1:0] wr_data;
-  logic              wr_mask_en;
   logic [STRB_W-1:0] wr_mask;
-  logic [DATA_W-1:0] merge_data;
-  logic [STRB_W-1:0] merge_be;
-  logic              merge_poison;
 
   // ram
   logic [DATA_W-1:0] ram_rdata;
   logic [STRB_W-1:0] ram_rmask;
 
-  // per-slot poison, from writes and from merged old data
+  // per-slot poison
   logic [ NSLOT-1:0] poison_r;
-  logic [ NSLOT-1:0] old_poison_r;
-
-  // candidate vector, one cycle behind live state
-  always_comb begin
-    for (int t = 0; t < NTRK; t++) begin
-      merge_rdy[t] = i_trk[t].act && (i_trk[t].own == OWN_HELD) && i_trk[t].need_d &&
-          i_trk[t].old_here && i_trk[t].data_done && !i_trk[t].merged && !i_trk[t].committed;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NTRK; t++) begin
-      cand_nxt[t] = merge_rdy[t] && !(i_loss_valid && (i_loss_idx == TW'(t))) &&
-          !(s1_vld_r && (s1_idx_r == TW'(t))) && !(s2_vld_r && (s2_idx_r == TW'(t))) &&
-          !(s1_load && cand_gnt[t]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_r <= '0;
-    end else begin
-      cand_r <= cand_nxt;
-    end
-  end
-
-  bnt_rr_arb #(
-      .N(NTRK)
-  ) u_merge_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (cand_r),
-      .i_advance  (s1_load),
-      .o_gnt      (cand_gnt),
-      .o_gnt_valid(cand_vld),
-      .o_gnt_idx  (cand_idx)
-  );
-
-  // merge read stage
-  assign s1_old_slot = i_trk[s1_idx_r].old_slot;
-  assign s1_data_slot = i_trk[s1_idx_r].data_slot;
-  assign s1_ok = merge_rdy[s1_idx_r] && !(i_loss_valid && (i_loss_idx == s1_idx_r));
-  assign s1_aged = (s1_age_r == AGE_MAX);
-  assign s1_rd_req = s1_vld_r && s1_ok && !s2_vld_r;
-  assign s1_load = cand_vld && (!s1_vld_r || !s1_ok || gnt_merge);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_vld_r <= 1'b0;
-      s1_idx_r <= '0;
-      s1_age_r <= '0;
-    end else if (s1_load) begin
-      s1_vld_r <= 1'b1;
-      s1_idx_r <= cand_idx;
-      s1_age_r <= '0;
-    end else if (!s1_ok || gnt_merge) begin
-      s1_vld_r <= 1'b0;
-    end else if (s1_vld_r && !s1_aged) begin
-      s1_age_r <= s1_age_r + 1'b1;
-    end
-  end
-
-  // merge write stage
-  // The old data is written straight from the ram output when the port is
-  // free, and is held in s2_data_r otherwise.
-  assign s2_ok = merge_rdy[s2_idx_r] && !(i_loss_valid && (i_loss_idx == s2_idx_r));
-  assign s2_aged = (s2_age_r == AGE_MAX);
-  assign merge_data = s2_held_r ? s2_data_r : ram_rdata;
-  assign merge_be = ~(s2_held_r ? s2_mask_r : ram_rmask);
-  assign merge_poison = s2_held_r ? s2_poison_r : rpoison;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_vld_r  <= 1'b0;
-      s2_held_r <= 1'b0;
-      s2_idx_r  <= '0;
-      s2_slot_r <= '0;
-      s2_age_r  <= '0;
-    end else if (gnt_merge) begin
-      s2_vld_r  <= 1'b1;
-      s2_held_r <= 1'b0;
-      s2_idx_r  <= s1_idx_r;
-      s2_slot_r <= s1_data_slot;
-      s2_age_r  <= s1_aged ? s1_age_r : s1_age_r + 1'b1;
-    end else if (merge_wr || !s2_ok) begin
-      s2_vld_r  <= 1'b0;
-      s2_held_r <= 1'b0;
-    end else if (s2_vld_r) begin
-      s2_held_r <= 1'b1;
-      if (!s2_aged) begin
-        s2_age_r <= s2_age_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s2_vld_r && !s2_held_r) begin
-      s2_data_r   <= ram_rdata;
-      s2_mask_r   <= ram_rmask;
-      s2_poison_r <= rpoison;
-    end
-  end
-
-  assign o_merge_valid = merge_wr;
-  assign o_merge_idx = s2_idx_r;
 
   // read port arbitration
   assign r_aged = i_rbuf_req && (r_age_r == AGE_MAX);
 
   always_comb begin
-    gnt_snp   = 1'b0;
-    gnt_cq    = 1'b0;
-    gnt_r     = 1'b0;
-    gnt_merge = 1'b0;
+    gnt_snp = 1'b0;
+    gnt_cq  = 1'b0;
+    gnt_r   = 1'b0;
     if (i_sbuf_req) begin
       gnt_snp = 1'b1;
-    end else if (s1_rd_req && s1_aged && r_aged) begin
-      gnt_merge = !aged_pick_r;
-      gnt_r     = aged_pick_r;
-    end else if (s1_rd_req && s1_aged) begin
-      gnt_merge = 1'b1;
     end else if (r_aged) begin
       gnt_r = 1'b1;
     end else if (i_cbuf_req) begin
       gnt_cq = 1'b1;
     end else if (i_rbuf_req) begin
       gnt_r = 1'b1;
-    end else if (s1_rd_req) begin
-      gnt_merge = 1'b1;
     end
   end
 
   assign o_cbuf_gnt = gnt_cq;
   assign o_rbuf_gnt = gnt_r;
-  assign rd_en = gnt_snp || gnt_cq || gnt_r || gnt_merge;
+  assign rd_en = gnt_snp || gnt_cq || gnt_r;
 
   always_comb begin
     rd_slot = i_sbuf_slot;
@@ -461,53 +299,28 @@ module bnt_buf
       rd_slot = i_cbuf_slot;
     end else if (gnt_r) begin
       rd_slot = i_rbuf_slot;
-    end else if (gnt_merge) begin
-      rd_slot = s1_old_slot;
     end
   end
 
-  // a merge reads the old data and the data slot's byte mask together
-  assign rd_mask_slot = gnt_merge ? s1_data_slot : rd_slot;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_age_r     <= '0;
-      aged_pick_r <= 1'b0;
-    end else begin
-      if (!i_rbuf_req || gnt_r) begin
-        r_age_r <= '0;
-      end else if (r_age_r != AGE_MAX) begin
-        r_age_r <= r_age_r + 1'b1;
-      end
-      if (!i_sbuf_req && s1_rd_req && s1_aged && r_aged) begin
-        aged_pick_r <= !aged_pick_r;
-      end
+      r_age_r <= '0;
+    end else if (!i_rbuf_req || gnt_r) begin
+      r_age_r <= '0;
+    end else if (r_age_r != AGE_MAX) begin
+      r_age_r <= r_age_r + 1'b1;
     end
   end
 
   // write port arbitration
-  assign o_wseg_ready = !i_ind_valid && !(s2_vld_r && s2_aged);
+  assign o_wseg_ready = !i_ind_valid;
   assign wseg_wr = i_wseg_valid && o_wseg_ready;
-  assign merge_wr = s2_vld_r && s2_ok && !i_ind_valid && (s2_aged || !i_wseg_valid);
-  assign wr_en = i_ind_valid || wseg_wr || merge_wr;
+  assign wr_en = i_ind_valid || wseg_wr;
 
-  always_comb begin
-    wr_slot    = i_wseg_slot;
-    wr_be      = '1;
-    wr_data    = i_wseg_data;
-    wr_mask_en = 1'b1;
-    wr_mask    = i_wseg_mask;
-    if (i_ind_valid) begin
-      wr_slot = i_ind_slot;
-      wr_data = i_ind_data;
-      wr_mask = '1;
-    end else if (merge_wr) begin
-      wr_slot    = s2_slot_r;
-      wr_be      = merge_be;
-      wr_data    = merge_data;
-      wr_mask_en = 1'b0;
-    end
-  end
+  // every write is a whole slot, so the byte enables stay set and the mask is always written
+  assign wr_slot = i_ind_valid ? i_ind_slot : i_wseg_slot;
+  assign wr_data = i_ind_valid ? i_ind_data : i_wseg_data;
+  assign wr_mask = i_ind_valid ? '1 : i_wseg_mask;
 
   bnt_ram_1r1w #(
       .DEPTH(NSLOT)
@@ -516,28 +329,24 @@ module bnt_buf
       .i_rst_n     (i_rst_n),
       .i_wen       (wr_en),
       .i_waddr     (wr_slot),
-      .i_wbe       (wr_be),
+      .i_wbe       ('1),
       .i_wdata     (wr_data),
-      .i_wmask_en  (wr_mask_en),
+      .i_wmask_en  (1'b1),
       .i_wmask     (wr_mask),
       .i_ren       (rd_en),
       .i_raddr     (rd_slot),
-      .i_rmask_addr(rd_mask_slot),
+      .i_rmask_addr(rd_slot),
       .o_rdata     (ram_rdata),
       .o_rmask     (ram_rmask)
   );
 
   // poison bits
-  // Each write source is decoded on its own so the late merge decision only gates old
-  // poison. A merge write never shares a cycle with an inbound or W segment write.
   logic [NSLOT-1:0] take_vec;
   logic [NSLOT-1:0] ind_vec;
   logic [NSLOT-1:0] wseg_vec;
-  logic [NSLOT-1:0] merge_vec;
 
-  assign ind_vec   = i_ind_valid ? decode(i_ind_slot) : '0;
-  assign wseg_vec  = wseg_wr ? decode(i_wseg_slot) : '0;
-  assign merge_vec = merge_wr ? decode(s2_slot_r) : '0;
+  assign ind_vec  = i_ind_valid ? decode(i_ind_slot) : '0;
+  assign wseg_vec = wseg_wr ? decode(i_wseg_slot) : '0;
 
   always_comb begin
     take_vec = '0;
@@ -555,18 +364,14 @@ module bnt_buf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       poison_r <= '0;
-      old_poison_r <= '0;
     end else begin
       for (int s = 0; s < NSLOT; s++) begin
         if (take_vec[s]) begin
           poison_r[s] <= 1'b0;
-          old_poison_r[s] <= 1'b0;
         end else if (ind_vec[s]) begin
           poison_r[s] <= i_ind_poison;
         end else if (wseg_vec[s]) begin
           poison_r[s] <= i_wseg_poison;
-        end else if (merge_vec[s]) begin
-          old_poison_r[s] <= merge_poison;
         end
       end
     end
@@ -583,25 +388,11 @@ module bnt_buf
     end
   end
 
-  assign rpoison   = poison_r[rd_slot_r] || old_poison_r[rd_slot_r];
+  assign rpoison   = poison_r[rd_slot_r];
 
   assign o_rdata   = ram_rdata;
   assign o_rmask   = ram_rmask;
   assign o_rpoison = rpoison;
-
-  // unused tracker fields
-  logic unused_trk;
-  always_comb begin
-    unused_trk = 1'b0;
-    for (int t = 0; t < NTRK; t++) begin
-      unused_trk = unused_trk ^ (^{i_trk[t].laddr, i_trk[t].chain, i_trk[t].burst,
-          i_trk[t].relaxed, i_trk[t].stash, i_trk[t].core, i_trk[t].covered, i_trk[t].last,
-          i_trk[t].tail, i_trk[t].wait_pred, i_trk[t].upg, i_trk[t].old_vld, i_trk[t].full,
-          i_trk[t].be_only, i_trk[t].wpoison, i_trk[t].opoison, i_trk[t].losses,
-          i_trk[t].starved, i_trk[t].rereq_wait, i_trk[t].posted, i_trk[t].unlinked,
-          i_trk[t].pinned});
-    end
-  end
 
   // slot pool invariants
   logic [NSLOT-1:0] offered;
@@ -665,34 +456,25 @@ module bnt_buf
 
   // port arbitration
   a_read_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {gnt_snp, gnt_cq, gnt_r, gnt_merge}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({gnt_snp, gnt_cq, gnt_r}));
   a_snoop_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sbuf_req |-> gnt_snp);
   a_write_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_ind_valid, wseg_wr, merge_wr}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ind_valid && wseg_wr));
   a_wseg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wseg_valid && !o_wseg_ready |=> i_wseg_valid && $stable(
       i_wseg_slot
+  ));
+  a_cbuf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cbuf_req && !o_cbuf_gnt |=> i_cbuf_req && $stable(
+      i_cbuf_slot
   ));
   a_rbuf_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rbuf_req && !o_rbuf_gnt |=> i_rbuf_req && $stable(
       i_rbuf_slot
   ));
-
-  // merges
-  a_merge_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_merge_valid |-> merge_rdy[o_merge_idx]);
-  a_merge_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_merge_valid |-> !(i_loss_valid && i_loss_idx == o_merge_idx));
-  a_merge_stages :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_vld_r && s2_vld_r |-> s1_idx_r != s2_idx_r);
 
 endmodule

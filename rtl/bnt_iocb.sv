@@ -195,9 +195,7 @@ module bnt_iocb
   logic                   stash_ev;
   logic                   poison_ev;
 
-  // merges and release
-  logic                   merge_valid;
-  logic    [      TW-1:0] merge_idx;
+  // release
   logic                   rel_valid;
   logic    [      TW-1:0] rel_idx;
   logic    [  SLOT_W-1:0] rel_data_slot;
@@ -375,8 +373,6 @@ module bnt_iocb
       .i_grantd_valid  (grantd_valid),
       .i_grantd_idx    (grantd_idx),
       .i_grantd_poison (grantd_poison),
-      .i_merge_valid   (merge_valid),
-      .i_merge_idx     (merge_idx),
       .i_loss_valid    (loss_valid),
       .i_loss_idx      (loss_idx),
       .i_rereq_valid   (rereq_valid),
@@ -536,16 +532,9 @@ module bnt_iocb
       .o_hit_ev      (hit_ev)
   );
 
-  bnt_buf #(
-      .NTRK(NTRK)
-  ) u_buf (
+  bnt_buf u_buf (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_trk          (trk),
-      .i_loss_valid   (loss_valid),
-      .i_loss_idx     (loss_idx),
-      .o_merge_valid  (merge_valid),
-      .o_merge_idx    (merge_idx),
       .o_wslot_vld    (wslot_vld),
       .o_wslot_idx    (wslot_idx),
       .i_wslot_take   (wslot_take),
@@ -685,5 +674,15 @@ module bnt_iocb
   logic unused_attr;
   assign unused_attr = ^{i_awlock, i_awcache, i_awprot, i_awqos, i_awregion,
                          i_arlock, i_arcache, i_arprot, i_arqos, i_arregion, i_pprot};
+
+  // The commit queue reads a merged line's old-data slot only after the line commits, so
+  // the GRANT_D write into that slot must come first.
+  a_old_written_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ind_valid && cbuf_gnt |-> ind_slot != cbuf_slot);
+  a_ind_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ind_valid |-> $past(
+      grantd_valid || rdd_valid
+  ));
 
 endmodule

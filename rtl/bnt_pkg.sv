@@ -111,7 +111,6 @@ package bnt_pkg;
     logic               data_done;
     logic [SLOT_W-1:0]  data_slot;
     logic               full;
-    logic               merged;
     logic               be_only;
     logic               wpoison;
     logic               opoison;

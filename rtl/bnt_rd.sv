@@ -218,10 +218,8 @@ module bnt_rd
   // lookup result against live tracker state
   always_comb begin
     for (int t = 0; t < NTRK; t++) begin
-      buf_vec[t] = i_trk[t].act && i_trk[t].committed && !i_trk[t].posted &&
-          (i_trk[t].full || i_trk[t].merged);
-      wait_vec[t] = i_trk[t].act && i_trk[t].committed && !i_trk[t].posted &&
-          !(i_trk[t].full || i_trk[t].merged);
+      buf_vec[t]  = i_trk[t].act && i_trk[t].committed && !i_trk[t].posted && i_trk[t].full;
+      wait_vec[t] = i_trk[t].act && i_trk[t].committed && !i_trk[t].posted && !i_trk[t].full;
       gone_vec[t] = !i_trk[t].act || i_trk[t].posted;
     end
   end

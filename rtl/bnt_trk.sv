@@ -51,10 +51,6 @@ module bnt_trk
     input logic    [    TW-1:0] i_grantd_idx,
     input logic                 i_grantd_poison,
 
-    // buffer
-    input logic          i_merge_valid,
-    input logic [TW-1:0] i_merge_idx,
-
     // snoop
     input logic          i_loss_valid,
     input logic [TW-1:0] i_loss_idx,
@@ -189,7 +185,6 @@ module bnt_trk
       logic hit_beonly;
       logic hit_grant;
       logic hit_grantd;
-      logic hit_merge;
       logic hit_loss;
       logic hit_rereq;
       logic hit_commit;
@@ -210,7 +205,6 @@ module bnt_trk
       hit_beonly = i_beonly_valid && (i_beonly_idx == TW'(i));
       hit_grantd = i_grantd_valid && (i_grantd_idx == TW'(i));
       hit_grant = (i_grant_valid && (i_grant_idx == TW'(i))) || hit_grantd;
-      hit_merge = i_merge_valid && (i_merge_idx == TW'(i));
       hit_loss = i_loss_valid && (i_loss_idx == TW'(i));
       hit_rereq = i_rereq_valid && (i_rereq_idx == TW'(i));
       hit_commit = i_commit_valid && (i_commit_idx == TW'(i));
@@ -255,18 +249,12 @@ module bnt_trk
         trk_nxt[i].be_only = 1'b1;
       end
 
-      // old data and merge
+      // old data
       if (hit_loss) begin
         trk_nxt[i].old_here = 1'b0;
-        trk_nxt[i].merged   = 1'b0;
-      end else begin
-        if (hit_grantd) begin
-          trk_nxt[i].old_here = 1'b1;
-          trk_nxt[i].opoison  = i_grantd_poison;
-        end
-        if (hit_merge) begin
-          trk_nxt[i].merged = 1'b1;
-        end
+      end else if (hit_grantd) begin
+        trk_nxt[i].old_here = 1'b1;
+        trk_nxt[i].opoison  = i_grantd_poison;
       end
 
       // losses and starvation
@@ -356,7 +344,6 @@ module bnt_trk
         trk_r[i].old_here   <= 1'b0;
         trk_r[i].data_done  <= 1'b0;
         trk_r[i].full       <= 1'b0;
-        trk_r[i].merged     <= 1'b0;
         trk_r[i].be_only    <= 1'b0;
         trk_r[i].wpoison    <= 1'b0;
         trk_r[i].opoison    <= 1'b0;
@@ -387,8 +374,7 @@ module bnt_trk
       o_trk[i] = trk_r[i];
       o_cready[i] = trk_r[i].act && (trk_r[i].own == OWN_HELD) && !trk_r[i].upg &&
           trk_r[i].data_done && !trk_r[i].committed &&
-          (trk_r[i].full || (trk_r[i].need_d && trk_r[i].old_here && trk_r[i].merged) ||
-           trk_r[i].be_only);
+          (trk_r[i].full || (trk_r[i].need_d && trk_r[i].old_here) || trk_r[i].be_only);
     end
   end
 
@@ -446,9 +432,6 @@ module bnt_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid |-> trk_r[i_grant_idx].act &&
       (trk_r[i_grant_idx].own == OWN_PEND || trk_r[i_grant_idx].upg));
-  a_merge_old :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_merge_valid |-> trk_r[i_merge_idx].act && trk_r[i_merge_idx].old_here);
   a_loss_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_loss_valid |-> trk_r[i_loss_idx].act && trk_r[i_loss_idx].own == OWN_HELD);
@@ -507,6 +490,23 @@ module bnt_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       link_valid && link_hit |-> link_pred != link_idx &&
       trk_r[link_pred].laddr == trk_r[link_idx].laddr);
+
+  // The commit queue reads a committed line's slots and line fields until it posts, so no
+  // event that writes them may reach a committed tracker.
+  a_committed_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_grant_valid && trk_r[i_grant_idx].committed) &&
+      !(i_grantd_valid && trk_r[i_grantd_idx].committed));
+  a_committed_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loss_valid |-> !trk_r[i_loss_idx].committed);
+  a_committed_no_wseg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wseg_done |-> !trk_r[i_wseg_idx].committed);
+  a_committed_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_issue_valid && trk_r[i_issue_idx].committed) &&
+      !(i_beonly_valid && trk_r[i_beonly_idx].committed));
 
   generate
     for (genvar g = 0; g < NTRK; g++) begin : g_inv

@@ -124,6 +124,8 @@ module tb_ord;
   longint              seq             [  NTRK];
   logic   [STRB_W-1:0] mask_m          [  NTRK];
   logic   [DATA_W-1:0] data_m          [  NTRK];
+  logic   [DATA_W-1:0] old_m           [  NTRK];
+  logic                merged_m        [  NTRK];
   logic                sreq            [  NTRK];
   int                  cut_due         [  NTRK];
   logic                chain_sreq      [NCHAIN];
@@ -131,6 +133,11 @@ module tb_ord;
   int                  resv;
   int                  unposted;
   int                  post_q          [     $];
+  // buffer reads the commit queue owes, in commit order: tracker, and old data or not
+  int                  read_q          [     $];
+  logic                read_old_q      [     $];
+  int                  rd_trk;
+  logic                rd_old;
 
   // run state
   int                  seed;
@@ -155,8 +162,6 @@ module tb_ord;
   logic                ev_take;
   logic                ev_loss;
   logic   [    TW-1:0] ev_loss_idx;
-  logic                ev_merge;
-  logic   [    TW-1:0] ev_merge_idx;
   logic   [  NTRK-1:0] ev_req;
   logic                ev_rel;
   logic   [    TW-1:0] ev_rel_idx;
@@ -179,11 +184,13 @@ module tb_ord;
   int                  n_starve;
   int                  n_relaxed_early;
   int                  n_stash;
+  int                  n_merged;
+  int                  n_starved_masked;
 
   function automatic logic ready_of(int i);
     return trk[i].act && trk[i].own == OWN_HELD && !trk[i].upg && trk[i].data_done &&
         !trk[i].committed &&
-        (trk[i].full || (trk[i].need_d && trk[i].old_here && trk[i].merged) || trk[i].be_only);
+        (trk[i].full || (trk[i].need_d && trk[i].old_here) || trk[i].be_only);
   endfunction
 
   function automatic logic [DATA_W-1:0] rand_data();
@@ -254,6 +261,8 @@ module tb_ord;
     resv = 0;
     unposted = 0;
     post_q.delete();
+    read_q.delete();
+    read_old_q.delete();
     rd_vld = 1'b0;
   endtask
 
@@ -281,6 +290,7 @@ module tb_ord;
       int i = int'(wseg_idx);
       trk[i].data_done = 1'b1;
       trk[i].data_slot = SLOT_W'(i);
+      trk[i].old_slot = SLOT_W'($urandom);
       trk[i].full = (wseg_mask == ALL_LANES);
       trk[i].wpoison = wseg_poison;
       mask_m[i] = wseg_mask;
@@ -305,22 +315,35 @@ module tb_ord;
       end else if (kind[i] == KIND_MERGE) begin
         trk[i].old_here = 1'b1;
         trk[i].opoison  = ($urandom_range(0, 15) == 0);
+        old_m[i] = rand_data();
       end
     end
-    if (ev_merge) trk[ev_merge_idx].merged = 1'b1;
     if (ev_loss) begin
       int i = int'(ev_loss_idx);
-      trk[i].own = OWN_IDLE;
-      trk[i].merged = 1'b0;
+      // a line that needs old data may lose during an upgrade, whose OWN_D stays outstanding
+      trk[i].own = (kind[i] == KIND_MERGE && trk[i].data_done && $urandom_range(0, 1) == 0) ?
+          OWN_PEND : OWN_IDLE;
       trk[i].old_here = 1'b0;
       if (trk[i].losses != 2'd2) trk[i].losses = trk[i].losses + 1'b1;
       if (trk[i].losses == 2'd2) trk[i].starved = 1'b1;
     end
     if (ev_commit) begin
-      trk[ev_commit_idx].committed = 1'b1;
+      int i = int'(ev_commit_idx);
+      trk[i].committed = 1'b1;
       unposted++;
-      post_q.push_back(int'(ev_commit_idx));
+      post_q.push_back(i);
       if (ev_starve) resv--;
+      // a starved line is never merged
+      merged_m[i] = trk[i].need_d && trk[i].old_here && !trk[i].full && !trk[i].be_only &&
+          !trk[i].starved;
+      if (cut_expect != i) begin
+        read_q.push_back(i);
+        read_old_q.push_back(1'b0);
+        if (merged_m[i]) begin
+          read_q.push_back(i);
+          read_old_q.push_back(1'b1);
+        end
+      end
     end
     if (ev_post) begin
       trk[ev_post_idx].posted = 1'b1;
@@ -338,7 +361,6 @@ module tb_ord;
     ev_grant = 1'b0;
     ev_take = 1'b0;
     ev_loss = 1'b0;
-    ev_merge = 1'b0;
     ev_req = '0;
     ev_rel = 1'b0;
     ev_commit = 1'b0;
@@ -370,10 +392,13 @@ module tb_ord;
 
     for (int i = 0; i < NTRK; i++) cready[i] = ready_of(i);
 
-    // buffer data one cycle after the grant
-    if (rd_vld) begin
-      buf_rdata = data_m[rd_slot];
-      buf_rmask = mask_m[rd_slot];
+    // buffer data one cycle after the grant, an old-data slot's mask is left random
+    if (rd_vld && rd_trk >= 0 && rd_old) begin
+      buf_rdata = old_m[rd_trk];
+      buf_rmask = {$urandom, $urandom};
+    end else if (rd_vld && rd_trk >= 0) begin
+      buf_rdata = data_m[rd_trk];
+      buf_rmask = mask_m[rd_trk];
     end else begin
       buf_rdata = rand_data();
       buf_rmask = {$urandom, $urandom};
@@ -448,26 +473,12 @@ module tb_ord;
       end
     end
 
-    // merge of a line with its old data
-    n = $urandom_range(0, NTRK - 1);
-    for (int k = 0; k < NTRK; k++) begin
-      int i = (n + k) % NTRK;
-      if (trk[i].act && trk[i].need_d && trk[i].old_here && trk[i].data_done &&
-          !trk[i].merged && !ev_merge && $urandom_range(
-              0, 1
-          ) == 0) begin
-        ev_merge = 1'b1;
-        ev_merge_idx = TW'(i);
-      end
-    end
-
     // snoop loss of a held line, its commit blocked in this cycle
     if ($urandom_range(0, 99) < loss_pct) begin
       n = $urandom_range(0, NTRK - 1);
       for (int k = 0; k < NTRK; k++) begin
         int i = (n + k) % NTRK;
-        if (trk[i].act && trk[i].own == OWN_HELD && !trk[i].committed && !ev_loss &&
-            !(ev_merge && ev_merge_idx == TW'(i))) begin
+        if (trk[i].act && trk[i].own == OWN_HELD && !trk[i].committed && !ev_loss) begin
           ev_loss = 1'b1;
           ev_loss_idx = TW'(i);
           snp_blk[i] = 1'b1;
@@ -543,6 +554,21 @@ module tb_ord;
     ev_unlink = unlink;
     ev_rd = cbuf_req && cbuf_gnt;
     ev_rd_slot = cbuf_slot;
+    rd_trk = -1;
+    rd_old = 1'b0;
+
+    // buffer reads in commit order, a merged line's data slot and then its old-data slot
+    if (ev_rd) begin
+      if (read_q.size() == 0) fail($sformatf("buffer read of slot %0d owed by no line", cbuf_slot));
+      else begin
+        rd_trk = read_q.pop_front();
+        rd_old = read_old_q.pop_front();
+        if (cbuf_slot != (rd_old ? trk[rd_trk].old_slot : trk[rd_trk].data_slot)) begin
+          fail($sformatf("buffer read of slot %0d for line %0d, %s slot expected", cbuf_slot,
+                         rd_trk, rd_old ? "old-data" : "data"));
+        end
+      end
+    end
 
     // heads
     seen = '0;
@@ -619,6 +645,8 @@ module tb_ord;
     if (post_valid) begin
       logic   poison;
       logic   whole;
+      logic   [STRB_W-1:0] be;
+      logic   [DATA_W-1:0] data;
       wd_op_e op;
       n_post++;
       i = int'(post_idx);
@@ -626,10 +654,19 @@ module tb_ord;
       else if (post_q[0] != i) fail($sformatf("post %0d out of commit order (%0d)", i, post_q[0]));
       else begin
         void'(post_q.pop_front());
-        whole = trk[i].full || trk[i].merged;
-        poison = trk[i].wpoison || (trk[i].merged && trk[i].opoison);
+        whole = trk[i].full || merged_m[i];
+        poison = trk[i].wpoison || (merged_m[i] && trk[i].opoison);
         op = (trk[i].stash && whole && !poison && !trk[i].be_only) ? WD_WR_STASH : WD_WB;
+        be = whole ? ALL_LANES : mask_m[i];
+        data = data_m[i];
+        if (merged_m[i]) begin
+          for (int b = 0; b < STRB_W; b++) begin
+            if (!mask_m[i][b]) data[8*b+:8] = old_m[i][8*b+:8];
+          end
+        end
         if (op == WD_WR_STASH) n_stash++;
+        if (merged_m[i]) n_merged++;
+        if (trk[i].starved && trk[i].old_here && !trk[i].full) n_starved_masked++;
         if (trk[i].posted) fail($sformatf("post %0d twice", i));
         if (int'(wd_tag) != i) fail($sformatf("post %0d tag %0d", i, wd_tag));
         if (wd_op != op) fail($sformatf("post %0d op %0d expected %0d", i, wd_op, op));
@@ -637,8 +674,8 @@ module tb_ord;
         if (wd_addr != trk[i].laddr) fail($sformatf("post %0d addr", i));
         if (wd_core != trk[i].core) fail($sformatf("post %0d core", i));
         if (post_burst != trk[i].burst) fail($sformatf("post %0d burst", i));
-        if (wd_be != (trk[i].be_only ? mask_m[i] : ALL_LANES)) fail($sformatf("post %0d be", i));
-        if (wd_data != data_m[i]) fail($sformatf("post %0d data", i));
+        if (wd_be != be) fail($sformatf("post %0d be", i));
+        if (wd_data != data) fail($sformatf("post %0d data", i));
         if (stash_ev != (op == WD_WR_STASH)) fail($sformatf("post %0d stash event", i));
         if (poison_ev != poison) fail($sformatf("post %0d poison event", i));
       end
@@ -752,6 +789,7 @@ module tb_ord;
       end
     end
     if (post_q.size() != 0) fail("committed lines left unposted");
+    if (read_q.size() != 0) fail("buffer reads left unread");
   endtask
 
   initial begin
@@ -766,6 +804,8 @@ module tb_ord;
     n_starve = 0;
     n_relaxed_early = 0;
     n_stash = 0;
+    n_merged = 0;
+    n_starved_masked = 0;
     force_alloc = 1'b0;
     late_data = 1'b0;
     phase = PH_RANDOM;
@@ -810,9 +850,11 @@ module tb_ord;
     if (n_cut == 0) fail("no cut-through seen");
     if (n_starve == 0) fail("no starved commit seen");
     if (n_relaxed_early == 0) fail("no early relaxed commit seen");
+    if (n_merged == 0) fail("no merged line seen");
     if ($test$plusargs("verbose")) begin
-      $display("commits %0d posts %0d cut %0d starved %0d relaxed early %0d stash %0d", n_commit,
-               n_post, n_cut, n_starve, n_relaxed_early, n_stash);
+      $display("commits %0d posts %0d cut %0d starved %0d relaxed early %0d stash %0d merged %0d",
+               n_commit, n_post, n_cut, n_starve, n_relaxed_early, n_stash, n_merged);
+      $display("starved lines with old data, sent with byte enables %0d", n_starved_masked);
     end
     if (errors != 0) $fatal(1, "TEST FAILED seed=%0d errors=%0d", seed, errors);
     $display("TEST PASSED seed=%0d", seed);

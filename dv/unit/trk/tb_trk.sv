@@ -50,8 +50,6 @@ module tb_trk;
   logic    [     TW-1:0] grant_idx;
   logic                  grant_data;
   logic                  grant_poison;
-  logic                  merge_valid;
-  logic    [     TW-1:0] merge_idx;
   logic                  loss_valid;
   logic    [     TW-1:0] loss_idx;
   logic                  rereq_valid;
@@ -109,8 +107,6 @@ module tb_trk;
       .i_grantd_valid  (grant_valid && grant_data),
       .i_grantd_idx    (grant_idx),
       .i_grantd_poison (grant_poison),
-      .i_merge_valid   (merge_valid),
-      .i_merge_idx     (merge_idx),
       .i_loss_valid    (loss_valid),
       .i_loss_idx      (loss_idx),
       .i_rereq_valid   (rereq_valid),
@@ -207,7 +203,7 @@ module tb_trk;
 
   function automatic bit m_cready(int i);
     return m[i].act && m[i].own == OWN_HELD && !m[i].upg && m[i].data_done && !m[i].committed &&
-        (m[i].full || (m[i].need_d && m[i].old_here && m[i].merged) || m[i].be_only);
+        (m[i].full || (m[i].need_d && m[i].old_here) || m[i].be_only);
   endfunction
 
   task automatic model_reset();
@@ -235,7 +231,6 @@ module tb_trk;
     issue_valid = 0;
     beonly_valid = 0;
     grant_valid = 0;
-    merge_valid = 0;
     loss_valid = 0;
     rereq_valid = 0;
     commit_valid = 0;
@@ -297,7 +292,8 @@ module tb_trk;
     for (int i = 0; i < NTRK; i++) begin
       v[i] = m[i].act && !m[i].wait_pred && !m[i].rereq_wait &&
           (m[i].own == OWN_IDLE || (m[i].own == OWN_HELD && !m[i].upg && !m[i].committed &&
-           m[i].covered && m[i].data_done && !m[i].full && !m[i].starved && !m[i].be_only));
+           m[i].covered && m[i].data_done && !m[i].full && !m[i].starved && !m[i].be_only &&
+           !m[i].old_here));
     end
     k = chance(50) ? pick(v) : -1;
     issue_valid = k >= 0;
@@ -331,12 +327,6 @@ module tb_trk;
     l = chance(12) ? pick(v) : -1;
     loss_valid = l >= 0;
     loss_idx = TW'(l);
-
-    // merge
-    for (int i = 0; i < NTRK; i++) v[i] = m[i].act && m[i].old_here && !m[i].merged;
-    k = chance(50) ? pick(v) : -1;
-    merge_valid = k >= 0;
-    merge_idx = TW'(k);
 
     // snoop response accepted
     for (int i = 0; i < NTRK; i++) v[i] = m[i].act && m[i].rereq_wait && i != l;
@@ -439,7 +429,7 @@ module tb_trk;
         for (int i = 0; i < NTRK; i++)
         if (m[i].act && !m[i].wait_pred)
           $display(
-              "trk %0d own %0d upg %0b dd %0b full %0b cov %0b nd %0b oh %0b mg %0b be %0b st %0b rw %0b cm %0b po %0b ul %0b pin %0b",
+              "trk %0d own %0d upg %0b dd %0b full %0b cov %0b nd %0b oh %0b be %0b st %0b rw %0b cm %0b po %0b ul %0b pin %0b",
               i,
               m[i].own,
               m[i].upg,
@@ -448,7 +438,6 @@ module tb_trk;
               m[i].covered,
               m[i].need_d,
               m[i].old_here,
-              m[i].merged,
               m[i].be_only,
               m[i].starved,
               m[i].rereq_wait,
@@ -554,7 +543,6 @@ module tb_trk;
           nx[grant_idx].opoison  = grant_poison;
         end
       end
-      if (merge_valid) nx[merge_idx].merged = 1;
       exp_starve = 0;
       if (loss_valid) begin
         bit upg_now;
@@ -562,7 +550,6 @@ module tb_trk;
         if (issue_valid && issue_idx == loss_idx) cov_upg_loss++;
         nx[loss_idx].own = upg_now ? OWN_PEND : OWN_IDLE;
         nx[loss_idx].upg = 0;
-        nx[loss_idx].merged = 0;
         nx[loss_idx].old_here = 0;
         nx[loss_idx].rereq_wait = 1;
         if (m[loss_idx].losses < 2) nx[loss_idx].losses = m[loss_idx].losses + 1;
