@@ -187,12 +187,13 @@ TB_TEST(t_model_grant_snoop_same_cycle, 200000) {
 // the case puts the W beat in the GRANT_D cycle, but the bridge presents OWN_D only after the
 // segment's W beat, so W is held until the OWN_D or 40 cycles after AW and lands before the
 // grant. The decision cycle that meets the first head-ready report is internal, so the snoop
-// is swept from the grant's cycle past the commit (6 cycles for a merged line), and the last
-// loss must sit right before the first WB_PEND.
+// is swept from the grant's cycle past the commit (2 cycles for a merged line) up to the write,
+// and the last loss must sit right before the first WB_PEND (Benitoite-IOCB interface, Commit
+// bound under a hammering agent, H).
 TB_TEST(t_model_loss_then_commit, 300000) {
   start(env);
   const uint64_t base = 0xF10000;
-  const int offsets = 10;
+  const int offsets = 9;
   const int repeats = 2;
   const int latency = env.home.config().grant_latency;
   const uint64_t w_wait = 40;

@@ -83,11 +83,13 @@ BoundCheck::BoundCheck(Env& env, std::vector<int> ids) : env_(env) {
 
 void BoundCheck::check(uint64_t extra) {
   // worst-case terms of the commit bound at 128 trackers and 16 chains
+  // (Benitoite-IOCB interface, Commit bound under a hammering agent)
   const uint64_t queue_wait = kNumTrackers + kNumReadEntries - 1;
-  const uint64_t grant_to_commit = 68;
-  const uint64_t starved_wait = 32;
+  const uint64_t queue_depth = 32;
+  const uint64_t grant_to_commit = 2 + 2 * (2 * (kNumChains - 1) + 1);
+  const uint64_t starved_wait = 2 * queue_depth;
   const uint64_t fixed = 12;
-  const uint64_t commit_to_post = 32 + 1;
+  const uint64_t commit_to_post = 2 * queue_depth + 1;
   uint64_t latency = static_cast<uint64_t>(env_.home.max_grant_latency());
   uint64_t bound = 3 * (latency + queue_wait) + 2 * grant_to_commit + starved_wait + fixed;
   std::map<uint64_t, uint64_t> line_posted;
@@ -104,16 +106,18 @@ void BoundCheck::check(uint64_t extra) {
       uint64_t taken = segment.shown > t0 ? segment.shown - t0 : 0;
       worst_ = std::max(worst_, taken);
       if (taken > bound + commit_to_post + extra) {
-        env_.log.error(env_.cycle(), "test", "line 0x%llx of ID %d shown %llu cycles after it could start; bound %llu + 33 + %llu",
+        env_.log.error(env_.cycle(), "test", "line 0x%llx of ID %d shown %llu cycles after it could start; bound %llu + %llu + %llu",
                        static_cast<unsigned long long>(segment.line), chain.first, static_cast<unsigned long long>(taken),
-                       static_cast<unsigned long long>(bound), static_cast<unsigned long long>(extra));
+                       static_cast<unsigned long long>(bound), static_cast<unsigned long long>(commit_to_post),
+                       static_cast<unsigned long long>(extra));
       }
       previous = segment.posted;
       line_posted[segment.line] = segment.posted;
     }
   }
-  note(env_, "worst write %llu cycles from its start, bound %llu + 33 (L=%llu)", static_cast<unsigned long long>(worst_),
-       static_cast<unsigned long long>(bound), static_cast<unsigned long long>(latency));
+  note(env_, "worst write %llu cycles from its start, bound %llu + %llu (L=%llu)", static_cast<unsigned long long>(worst_),
+       static_cast<unsigned long long>(bound), static_cast<unsigned long long>(commit_to_post),
+       static_cast<unsigned long long>(latency));
 }
 
 void snoop_after_grant(Env& env, std::map<uint64_t, int>& delays, int agent) {
