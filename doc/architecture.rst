@@ -38,14 +38,15 @@ Units
        read-data channels into grant events and inbound buffer writes, and the check that a
        tag is waiting.
    * - bnt_ord
-     - Per-chain linked lists and tokens, commit selection, cut-through, the commit queue, the
-       write-data channel, posting and unlinking.
+     - Per-chain linked lists and tokens, commit selection, cut-through, the commit queue and
+       its merge of a partial line with its old data, the write-data channel, posting and
+       unlinking.
    * - bnt_snp
      - The snoop pipeline, the snoop rules, loss events, commit blocking and the snoop
        response channel.
    * - bnt_buf
      - Line data and byte masks in register-file macros behind a RAM wrapper, per-slot poison,
-       the slot pool and its reservation rules, port arbitration and the old-data merge.
+       the slot pool and its reservation rules, and port arbitration.
    * - bnt_rd
      - Read lines. Lookup, service from a committed line in the buffer, wait for a partial
        committed line to post, RD_ONCE through read entries and read slots.
@@ -95,7 +96,7 @@ holds the o_hp_active register.
    * - bnt_ord, bnt_req
      - head, starve_ok, starve_take, grant
      - chain heads and starved commit-queue reservations
-   * - bnt_snp to bnt_trk, bnt_buf, bnt_req
+   * - bnt_snp to bnt_trk, bnt_req
      - loss, rereq
      - ownership lost, response handshaken
    * - bnt_snp to bnt_ord
@@ -110,9 +111,6 @@ holds the o_hp_active register.
    * - bnt_ord to bnt_trk
      - commit, post, unlink
      - commit, post and chain events
-   * - bnt_buf to bnt_trk
-     - merge
-     - old data copied into the data slot
    * - bnt_trk to bnt_buf
      - rel idx, data slot, old vld, old slot
      - slots returned at release
@@ -175,8 +173,6 @@ change is made by one of the events below and is visible in the next cycle.
      - the segment is written, and the index of its data slot
    * - full
      - the segment's byte mask is all ones
-   * - merged
-     - the old data is copied into the data slot for the current grant
    * - be_only
      - the line will be written as WB with byte enables
    * - wpoison
@@ -202,7 +198,7 @@ data written, is not committed, and its line is whole or will be written with by
 .. code-block:: text
 
    o_cready[i] = act & own == HELD & !upg & data_done & !committed &
-                 (full | (need_d & old_here & merged) | be_only)
+                 (full | (need_d & old_here) | be_only)
 
 o_cready is computed from the tracker registers, so it reflects every event up to the
 previous cycle.
@@ -246,16 +242,12 @@ cycle.
      - bnt_trk, bnt_ord
      - The handshake cycle of a GRANT or GRANT_D. own goes to HELD and upg to 0. With data,
        old_here is set and opoison takes the message's poison.
-   * - merge
-     - bnt_buf
-     - bnt_trk
-     - The old data is copied into the data slot (merged).
    * - loss
      - bnt_snp
-     - bnt_trk, bnt_buf, bnt_req
+     - bnt_trk, bnt_req
      - The decision cycle of an INV or INV_DATA. own goes to IDLE, or to PEND during an
-       upgrade. merged and old_here are cleared, losses increments, starved is set at 2, and
-       rereq_wait is set.
+       upgrade. old_here is cleared, losses increments, starved is set at 2, and rereq_wait
+       is set.
    * - rereq
      - bnt_snp
      - bnt_trk
@@ -386,16 +378,52 @@ reach the tracker and one for the registered head-ready flag. The relaxed arbite
 is left to bnt_ord's design.
 
 A commit pushes the line into the commit queue (CQ_DEPTH entries) and passes the token on.
-The queue reads each line's data slot from the buffer, with its mask, and sends WB or
-WR_STASH. The byte enables are all ones for a whole line and the stored mask for a be_only
-line. The poison is wpoison OR (merged AND opoison). The write-data handshake is the post
-event. The queue is a single FIFO, so the home receives every chain's lines in commit order.
+The queue entry is filled in the cycle after the commit from the tracker registers, selected
+by the registered tag, so the 128-way select sits on neither the commit path nor the queue
+head. A committed line takes no further grant and no loss, so the fields it reads no longer
+change until the release.
 
-A head cuts through when it is ready as its segment is written and finds the commit queue
-and the write-data output empty. It commits in the wseg handshake cycle, and its write-data
-message is built from the segment's data on the wseg bus through a bypass, while the buffer
-is written in parallel. This keeps the stash request within 4 cycles of the line's last W
-beat. A snoop block in that cycle stops the cut-through like any other commit.
+.. list-table:: Commit queue entry
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - tag
+     - tracker index
+   * - data slot, old-data slot
+     - data_slot, old_slot
+   * - merged
+     - need_d & old_here & !full & !be_only & !starved
+   * - masked
+     - !full & !merged, the byte enables are the stored mask
+   * - poison
+     - wpoison | (merged & opoison)
+   * - op
+     - WR_STASH when stash & (full | merged) & !be_only & !poison, otherwise WB
+
+Every line but a merged one is read from its data slot once, with its mask. A merged line is
+read twice, its data slot first and then its old-data slot, on two grants of the read port
+that need not be consecutive. The data and mask of the first read wait in a hold register
+until the second read's data arrives. Each byte of the message is then the device's byte
+where the mask is set and the old byte elsewhere, and the byte enables are all ones. A
+starved line that holds old data from a GRANT_D is not merged and goes out with its mask, as
+the interface's starvation rule asks. The address, core and burst are read from the tracker
+by the registered tag at the line's last read. The write-data handshake is the post event.
+The queue is a single FIFO, so the home receives every chain's lines in commit order.
+
+The GRANT_D data lands in the old-data slot in the cycle after the grant's handshake. The
+line commits no earlier than that cycle and the queue reads the slot at least four cycles
+after the commit, so the read always finds the new data. A GRANT_D whose tag has no OWN_D
+outstanding writes nothing.
+
+A head cuts through when it is ready as its segment is written and no committed line is
+waiting to post. The queue counts a line from its commit to its post, so a merged line
+between its two reads also holds a cut-through back. It commits in the wseg handshake cycle,
+and its write-data message is built from the segment's data on the wseg bus through a
+bypass, while the buffer is written in parallel. This keeps the stash request within 4
+cycles of the line's last W beat. A snoop block in that cycle stops the cut-through like any
+other commit.
 
 Snoop pipeline
 ==============
@@ -474,12 +502,11 @@ Slots are taken from one free pool under these rules:
 * Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a
   read slot.
 
-A tracker that needs old data, holds it (old_here) and has its data written is merged. The
-buffer reads the old-data slot and writes the bytes that the segment's mask leaves clear into
-the data slot, then raises the merge event. A loss clears the merge, and the next GRANT_D is
-merged again. The interface's commit bound needs a merge to finish within 4 cycles when the
-ports are free. How a merge candidate is picked is left to bnt_buf's design within that
-figure.
+Every write fills a whole slot and its byte mask, which is all ones for inbound data. A line
+that needs old data keeps its W data, with the mask, in its data slot and the GRANT_D data,
+with its poison, in its old-data slot. The old-data slot is not written again for that
+grant. An INV_DATA answer reads it before the commit and the commit queue after it. A loss
+clears old_here, and the next GRANT_D overwrites the slot.
 
 .. list-table:: Buffer port priorities, highest first
    :header-rows: 1
@@ -489,19 +516,19 @@ figure.
      - Read port
    * - inbound data (GRANT_D, RD_DATA), never stalled
      - snoop data, never refused
-   * - aged merge
-     - aged merge or aged R read
    * - W segment
-     - commit queue
-   * - merge
-     - R read
+     - aged R read
    * -
-     - merge
+     - commit queue
+   * -
+     - R read
 
-A merge or an R read ages when it has waited AGE_LIMIT cycles. At line rate the write port
-carries one W segment a cycle and the read port one commit a cycle. Grant data, merges and
-reads use the cycles left, and W is held off when they take the write port. The way waiting
-times are kept is left to bnt_buf's design.
+An R read ages when it has waited AGE_LIMIT cycles. At line rate the write port carries one
+W segment a cycle and the read port one commit-queue read a cycle. A merged line takes two
+writes (W and GRANT_D data) and two reads (data slot and old-data slot), so merged lines can
+pass at one every two cycles. Grant data and R reads use the cycles left, and W is held off
+while inbound data takes the write port. The way waiting times are kept is left to
+bnt_buf's design.
 
 Reads
 =====
@@ -511,13 +538,13 @@ counting an AW of the same cycle. The read waits until all of them have committe
 split into read lines for bnt_rd, in AR order.
 
 bnt_rd looks each line up on the CAM's request port. A hit on a committed, unposted tracker
-whose slot holds the whole line (full, or merged) is copied from the buffer, and the tracker
-is pinned until the copy is read. A hit on a committed, unposted tracker that does not hold
-the whole line waits until it posts. Every other line takes a read slot and a read entry and
-sends RD_ONCE. bnt_rd tells bnt_req which entries wait for RD_DATA (rd_wait) and where their
-slots are (rd_slot). Read data returns to bnt_axi_in in AR order on rdat, with poison, and
-bnt_axi_in builds the R beats. A read takes a slot only after its same-ID wait ends, so reads
-never hold slots that older writes need.
+whose 64 bytes were all written by the device (full) is copied from the buffer, and the
+tracker is pinned until the copy is read. A hit on a committed, unposted tracker that does
+not hold the whole line waits until it posts. Every other line takes a read slot and a read
+entry and sends RD_ONCE. bnt_rd tells bnt_req which entries wait for RD_DATA (rd_wait) and
+where their slots are (rd_slot). Read data returns to bnt_axi_in in AR order on rdat, with
+poison, and bnt_axi_in builds the R beats. A read takes a slot only after its same-ID wait
+ends, so reads never hold slots that older writes need.
 
 Registers
 =========

@@ -6,8 +6,10 @@ The architecture was checked against the requirements by working concrete cases 
 (operations that meet on the same state, full queues, errors and resets in mid-operation)
 and by recomputing its budgets. Every row below is a fault that was shown with a failing
 case, and its fix is part of the design. Rows DR1 to DR11 come from the check of the first
-plan, and rows SR1 to SR6 from a second check of the revised plan. Where a later fix
-replaced an earlier one, the row gives the fix in force.
+plan, rows SR1 to SR6 from a second check of the revised plan, and rows MR1 to MR11 from a
+check of the change that merges a partial line with its old data as the commit queue reads
+it, in place of a merge copy in the buffer. Where a later fix replaced an earlier one, the row
+gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
 ``make model``.
@@ -58,8 +60,9 @@ The covering tests are top-level tests of the harness. The protocol models are r
        agent a starved OWN_D line loses again before every merge, and a starved OWN line
        loses to other commits or a full commit queue.
      - critical
-     - A loss clears the merge. A starved line requests OWN and is written as WB with byte
-       enables unless its mask is full. It has a reserved commit-queue entry and commits in
+     - A loss clears old_here, so a line is merged only with the GRANT_D data of its current
+       grant. A starved line requests OWN and is written as WB with byte enables unless its
+       mask is full. It has a reserved commit-queue entry and commits in
        its grant's cycle, so a snoop in that cycle answers WB_PEND.
      - t_dr4 (passes, make test); make model (passes)
    * - DR5
@@ -110,7 +113,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - Cut-through. A ready head that finds the commit queue empty commits on its last beat
        and sends WR_STASH from the W staging register while the buffer is written in
-       parallel. W writes rank above merge copies.
+       parallel.
      - t_dr10 (passes, make test)
    * - DR11
      - With the slot index equal to the tracker index, one-line writes at offset 32 touch two
@@ -121,7 +124,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
        old-data slot when OWN_D is sent after the line's data is written, and a read slot when
        RD_ONCE is sent. W and reads leave OLD_SLOT_RESERVE slots for old data. A head without an old-data slot requests
        OWN and is written as WB with byte enables.
-     - t_dr11 (fails, listed in the known issues)
+     - t_dr11 (passes, make test)
    * - SR1
      - A line answers a snoop with WB_PEND, posts and is released, and its same-line
        successor sends OWN. The home accepts the OWN while the WB_PEND is still waiting on
@@ -145,8 +148,9 @@ The covering tests are top-level tests of the harness. The protocol models are r
        read port always serves commits, so merge copies and buffer reads for R wait without
        end, and lines that need a merge and reads stall.
      - major
-     - A merge copy or R buffer read that has waited AGE_LIMIT cycles takes the read port
-       ahead of commit reads, and an aged merge takes the write port ahead of W segments.
+     - An R buffer read that has waited AGE_LIMIT cycles takes the read port ahead of commit
+       reads. The merge copy is gone (MR2), so W segments yield the write port only to inbound
+       data.
      - t_sr3 (passes, make test)
    * - SR4
      - With one starved request allowed in the whole bridge, an agent polling descriptors of
@@ -171,3 +175,110 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - The home keeps the stored poison on a WB without all 64 byte enables and with poison
        clear. Only a write of all 64 bytes with poison clear clears it.
      - t_sr6 (passes, make test)
+   * - MR1
+     - A line with strobe holes is now merged only as the commit queue reads it, so its data
+       slot holds the device's bytes alone. A read on the same ID right after the line
+       commits, with write data held off, is copied from the buffer and returns the bytes of
+       the slot's holes instead of the line's old data.
+     - critical
+     - A committed, unposted line is copied from the buffer only when the device wrote all 64
+       bytes (full). A merged or partial line makes the read wait until it posts and then
+       send RD_ONCE.
+     - t_merge_read_held (passes, make test)
+   * - MR2
+     - Three writes of the one buffer write port per merged line (W data, GRANT_D data, merge
+       copy) cap merged lines at one in three cycles, and the merge waits out collisions with
+       W and inbound data. One-line writes at offset 32 reach 0.256 lines per cycle against
+       the test's 0.30.
+     - major
+     - The merge stage, the merge event and the merged field are removed. The commit queue
+       reads a merged line's data slot with its mask and then its old-data slot, and picks
+       each byte. A merged line costs two writes and two reads.
+     - t_dr11, 0.441 lines per cycle (passes, make test)
+   * - MR3
+     - The commit queue frees an entry only every second cycle while its lines are merged, so
+       a ready head and a starved request waiting for its reserved entry wait up to twice as
+       long as the commit bound allowed, and the worst case of 849 cycles at L = 80 no longer
+       holds.
+     - major
+     - The bound takes H = 2 + 2 (2 (NCHAIN - 1) + 1) = 64 and W_s = 2 CQ_DEPTH = 64, which
+       gives 873 cycles at L = 80. The harness checks every write against 873 cycles plus
+       the write-data delay of MR4.
+     - t_corner_starve_full, t_snoop_wait, t_model_starved_commit and t_sr4 with the bound
+       check (pass, make test)
+   * - MR4
+     - A line's write-data message was bound to CQ_DEPTH + 1 cycles after its commit, which a
+       queue of merged lines, or snoop and aged R reads taking the read port, exceeds.
+     - minor
+     - The delay is 2 CQ_DEPTH + 1 cycles while the home accepts write data every cycle, plus
+       one cycle for every snoop read and aged R read that takes the read port in that time.
+     - the progress task of the ordering proof, at 2 CQ_DEPTH + 1 with the buffer granting
+       every read (make formal); the harness's bound check (make test)
+   * - MR5
+     - The architecture still described the merge stage, the merged field and merge event,
+       merge priorities on both buffer ports, the poison formula with merged, and reads that
+       copy merged lines from the buffer, so the document and the RTL disagreed.
+     - minor
+     - The architecture describes the commit-queue entry, the two reads and the per-byte
+       merge, the buffer ports without merges and reads that copy only full lines.
+     - none (document read against the RTL)
+   * - MR6
+     - A snoop read, which is never refused, takes the read port between a merged line's two
+       reads. The first read's data leaves the buffer's output in the next cycle, so without
+       a register the line is sent with the wrong bytes.
+     - critical
+     - The commit queue holds the first read's 512 data bits and 64 mask bits until the
+       second read's data arrives. The poison comes from the queue entry. The phase flag is
+       reset, and assertions check that the register is free when it loads and unchanged
+       until the second read.
+     - the ordering unit testbench, with random read grants and the reads checked slot by
+       slot (passes, make test)
+   * - MR7
+     - A head becomes ready as its segment is written while a merged line sits between its
+       two reads. If cut-through looked only at the queue FIFO and the output register, the
+       cut-through line would reach the write-data channel first, against commit order.
+     - critical
+     - Cut-through needs the queue's count of committed, unposted lines to be zero. The count
+       covers a line from its commit to its post, through the entry stage, both reads and the
+       hold register, and an assertion checks that all of them are empty at a cut-through.
+     - the ordering unit testbench, which checks posts against commit order (passes, make
+       test)
+   * - MR8
+     - A merged line read as a line with byte enables is sent with its mask and loses the old
+       bytes, and a merged line stashed without regard to opoison puts poisoned data in a
+       core's L2.
+     - major
+     - A merged line is sent with o_hp_wd_be all ones, and as WR_STASH only when it is
+       stashed and neither wpoison nor opoison is set.
+     - t_dr5, t_dr7 and the ordering unit testbench (pass, make test)
+   * - MR9
+     - The old-data slot is now read after the commit. A GRANT_D write still in flight when
+       the queue reads the slot, or a GRANT_D for a tag with no OWN_D outstanding that writes
+       the slot, sends stale or foreign old bytes.
+     - critical
+     - GRANT_D data lands in the slot in the cycle after its handshake, the line commits no
+       earlier, and the queue reads the slot at least four cycles after the commit. A GRANT_D
+       is written only when its tag has an OWN_D outstanding. Top-level assertions check that
+       the queue never reads a slot that inbound data writes in the same cycle and that every
+       inbound write follows an accepted grant or read data.
+     - t_merge_read_held, t_dr4, t_model_merge_cleared_by_loss and t_regs (pass, make test)
+   * - MR10
+     - A line loses once, then loses again during its upgrade, so it is starved with its OWN_D
+       outstanding, and the GRANT_D brings old data. A merge decided by need_d and old_here
+       alone sends it merged, against the rule that a starved line is written as WB with its
+       byte enables unless its strobes are all set.
+     - major
+     - A line is merged only when it is not starved. Such a line commits once it holds the
+       line and is sent as WB with its mask.
+     - t_merge_starved_upgrade (passes, make test); the ordering unit testbench
+   * - MR11
+     - The queue head read tracker fields through the FIFO's 32-way read and a 128-way select
+       in one cycle, and the merge adds old_slot, opoison and the merged predicate to that
+       path. Sampling them in the commit cycle instead puts the 128-way select behind the
+       commit arbiter, which already misses 425 MHz.
+     - major
+     - The queue entry is filled in the cycle after the commit by the registered tag (slots,
+       the merged and masked bits, poison and op). Address, core and burst are read by the
+       lookup stage's registered tag at the line's last read. Each select runs from a
+       register to a register, at the cost of one cycle from commit to write data.
+     - timing in make synth (not run after this change)
