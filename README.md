@@ -98,7 +98,7 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 | line rate, as above with 5% of lines snooped | >= 0.80 lines/cycle | 0.941 | `make -C dv/tb full` (t_line_rate_snoop) |
 | snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 worst for MISS and INV; every answer of every test is checked against 3 and 5 | `make test` (t_snoop_wait, t_dr8) |
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
-| commit time under a hammering agent, L = 80 | specification's bound, 849 + 33 cycles | 299 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
+| commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
 | line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
@@ -134,7 +134,8 @@ placement, `make synth`:
 
 Two attempts at the failing paths took the worst slack from -267 ps to -110 ps and then to
 -76 ps. The remaining miss is in the known-issues list. Placement and routing have not been
-run.
+run. The figures were measured before the old-data merge moved from bnt_buf into the commit
+queue, and make synth has not been run since.
 
 ## Known issues
 
