@@ -432,11 +432,14 @@ module bnt_ord_props
   // progress with the home ready
   if (PROGRESS) begin : g_progress
     for (genvar i = 0; i < NTRK; i++) begin : g_line
+      // The stall is sampled because testbenches drive the buffer grant between clock edges,
+      // and disable iff reads current values. The consequent is a ##1 step, not |=> on an
+      // or, which one simulator does not check after a repeated antecedent.
       a_head_wait :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !home_ready)
-          (head_ready[i] && !commit_hit[i]) [* HEAD_WAIT-1] |=> !head_ready[i] || commit_hit[i]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(home_ready))
+          (head_ready[i] && !commit_hit[i]) [* HEAD_WAIT-1] |-> ##1 (!head_ready[i] || commit_hit[i]));
       a_post_wait :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !home_ready)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(home_ready))
           commit_hit[i] |-> ##[1:AGE_LIMIT_POST] post_hit[i]);
     end
   end

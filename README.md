@@ -82,9 +82,8 @@ of the register header and the top-level harness list (`dv/tb/tests.list`), and 
 `N passed, M failed`. The unit testbenches, among them `ord_props` and `snp_props` with the
 simulation assertions of the formal property modules, and the whole harness list run in
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
-`unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Each of the
-two progress assertions of `ord_props` is relied on in one simulator only (see the known
-issues), and lint and coverage use Verilator alone. Tests listed in
+`unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and coverage use
+Verilator alone. Tests listed in
 [dv/known_issues.txt](dv/known_issues.txt) still run and are reported, but do not fail the
 target. Other targets: `make synth` (full-size synthesis and timing), `make model` (protocol
 models, outside CI), `make -C dv/tb full` (requirement-size runs) and `make -C dv/tb sweep`
