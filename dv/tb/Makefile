@@ -8,17 +8,20 @@ TB_SOURCES := $(sort $(wildcard $(REPO)/dv/tb/*.cpp))
 TB_HEADERS := $(wildcard $(REPO)/dv/tb/*.h)
 REF_SOURCES := $(REPO)/dv/refmodel/bnt_ref.cpp
 REF_HEADERS := $(REPO)/dv/refmodel/bnt_ref.h
+COVER_FILES := $(sort $(wildcard $(REPO)/dv/cover/*.sv))
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 CXXOPT := -O2
-# a folder for one coverage file a run; set it with its own BUILD
+# a folder for one coverage file a run; set it with its own BUILD. The cover points of
+# dv/cover are bound into the design only then.
 COVERAGE_DIR ?=
+COVER_BUILD := $(if $(COVERAGE_DIR),$(COVER_FILES))
 
 VFLAGS := --cc --exe --build -j $(JOBS) --top-module bnt_iocb --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "$(CXXOPT) -std=c++17 -I$(REPO)/dv/tb -I$(REPO)/dv/refmodel" \
   -MAKEFLAGS "OPT_FAST=$(CXXOPT) OPT_SLOW=$(CXXOPT) OPT_GLOBAL=$(CXXOPT)" \
-  --Mdir $(OBJ) -o bnt_tb $(if $(COVERAGE_DIR),--coverage-line)
+  --Mdir $(OBJ) -o bnt_tb $(if $(COVERAGE_DIR),--coverage-line --coverage-user)
 
 .PHONY: all build test full sweep clean
 
@@ -26,9 +29,9 @@ all: build
 
 build: $(BIN)
 
-$(BIN): $(RTL_FILES) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) Makefile
+$(BIN): $(RTL_FILES) $(COVER_BUILD) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) Makefile
 	@mkdir -p $(OBJ)
-	cd $(REPO) && $(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(TB_SOURCES) $(REF_SOURCES) > $(BUILD)/build.log 2>&1 \
+	cd $(REPO) && $(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(COVER_BUILD) $(TB_SOURCES) $(REF_SOURCES) > $(BUILD)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/build.log; exit 1)
 	cp $(OBJ)/bnt_tb $(BIN)
 
