@@ -63,12 +63,15 @@ test:
 test-sim:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --only 'unit/*' --sim-cmd '$(UNIT_SIM)'
 
-# the test runs again with line and branch coverage, reported even when a run fails
+# the test runs again with line and branch coverage and the cover points of dv/cover, reported
+# even when a run fails. It fails below 90% of the RTL's lines or branches after exclusions,
+# and on a cover point never hit. COVERAGE_FLAGS passes options such as --jobs to the runner.
+COVERAGE_FLAGS ?=
 coverage:
 	rm -rf $(BUILD)/coverage/data
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --only 'unit/*' --only tb \
-	  --coverage $(BUILD)/coverage/data || status=1; \
+	  --coverage $(BUILD)/coverage/data $(COVERAGE_FLAGS) || status=1; \
 	$(PYTHON) dv/coverage.py --data $(BUILD)/coverage/data --out $(BUILD)/coverage \
 	  --exclude dv/coverage_exclusions.txt || status=1; \
 	exit $$status

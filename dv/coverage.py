@@ -13,6 +13,7 @@ RTL_LIST = Path("rtl/bnt_iocb.f")
 UNITS = Path("dv/unit")
 SEEDS = (1, 2, 3)
 TESTS = Path("dv/tb/tests.list")
+COVER = Path("dv/cover")
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)\s*$", re.M)
 EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s*\|\s*(.*?)\s*\|\s*(.*?)\s*$")
@@ -80,7 +81,7 @@ def make_key(fields):
     return "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
 
 
-def collapse(merged, files, exclusions):
+def collapse(merged, files, exclusions, bins):
     """Folds instances into source points and drops the excluded ones."""
     # Verilator keeps a point a source location and instance, so a point of the source
     # counts once, as covered when any instance in any run reached it
@@ -95,6 +96,13 @@ def collapse(merged, files, exclusions):
         name = fields.get("f", "")
         if name.startswith(str(Path.cwd()) + "/"):
             name = name[len(str(Path.cwd())) + 1:]
+        if fields.get("t") == "covergroup" and Path(name).parent == COVER:
+            # a bin counts hits summed over runs, named group.coverpoint.bin
+            point = fields.get("h", "")
+            if not point:
+                raise Failure(f"{merged}: cover bin without a name, {line[:80]!r}")
+            bins[point] = bins.get(point, 0) + int(match.group(2))
+            continue
         if name not in files or fields.get("t") not in TYPES:
             continue
         identity = (name, int(fields["l"]), fields.get("n"), fields["t"], fields.get("o"))
@@ -123,8 +131,10 @@ def percent(covered, total):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Merges the coverage files of make coverage "
-                                     "and reports the RTL's line and branch figures.")
+    parser = argparse.ArgumentParser(description="Merges the coverage files of make coverage, "
+                                     "reports the RTL's line and branch figures and the hits of "
+                                     "every cover point, and fails below the target or on a "
+                                     "cover point never hit.")
     parser.add_argument("--data", type=Path, required=True, help="one coverage file a run")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--exclude", type=Path, required=True)
@@ -141,7 +151,8 @@ def main():
     merged = args.out / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)]
                    + sorted(str(path) for path in args.data.glob("*.dat")), check=True)
-    points = collapse(merged, set(files), exclusions)
+    bins = {}
+    points = collapse(merged, set(files), exclusions, bins)
     if not points:
         raise Failure(f"{merged} holds no line or branch point of the RTL")
     rtl = args.out / "rtl.dat"
@@ -168,6 +179,7 @@ def main():
 
     print(f"{'file':28} {'line':>18} {'branch':>18}")
     below = []
+    totals = {}
     for name in files + ["total"]:
         cells = []
         for kind in TYPES:
@@ -177,12 +189,13 @@ def main():
                 if tool.get(kind) != (hit, total):
                     raise Failure(f"verilator_coverage counts {kind} {tool.get(kind)}, "
                                   f"the folded points {(hit, total)}")
+                totals[kind] = (hit, total)
             else:
                 hit, total = counts[name, kind]
             cells.append(f"{percent(hit, total):5.1f}% {hit:4}/{total:<4}" if total
                          else f"{'no points':>18}")
             if total and percent(hit, total) < TARGET:
-                below.append(f"coverage below 90%: {name} {kind} {percent(hit, total):.1f}%")
+                below.append(f"below {TARGET:g}%: {name} {kind} {percent(hit, total):.1f}%")
         print(f"{name:28} {cells[0]:>18} {cells[1]:>18}")
 
     for rule in exclusions:
@@ -191,9 +204,28 @@ def main():
     for line in below:
         print(line)
     print(f"annotated sources in {annotated}, uncovered points in {args.out / 'uncovered.txt'}")
+
+    # cover points of dv/cover, one line each
+    (args.out / "cover_points.txt").write_text("".join(
+        f"{count:12} {point}\n" for point, count in sorted(bins.items())))
+    for point, count in sorted(bins.items()):
+        print(f"cover {point}: {count}")
+    missed = sorted(point for point, count in bins.items() if count == 0)
+    for point in missed:
+        print(f"cover point never hit: {point}")
+    print(f"cover points: {len(bins)}, hit: {len(bins) - len(missed)}, never hit: {len(missed)}")
+
     stale = [rule for rule in exclusions if rule["points"] == 0]
     if stale:
         raise Failure(f"{stale[0]['where']} excludes no coverage point")
+    if not bins:
+        raise Failure(f"{merged} holds no cover point of {COVER}, so the cover build is missing")
+    short = [kind for kind in TYPES if percent(*totals[kind]) < TARGET]
+    if short:
+        raise Failure("RTL " + " and ".join(f"{kind} coverage {percent(*totals[kind]):.1f}%"
+                                            for kind in short) + f" below the {TARGET:g}% target")
+    if missed:
+        raise Failure(f"{len(missed)} cover points never hit, first {missed[0]}")
     return 0
 
 
