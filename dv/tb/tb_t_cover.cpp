@@ -165,7 +165,7 @@ TB_TEST(t_cover_reset_states, 800000) {
   note(env, "%zu lines held at the first reset", held);
 }
 
-// read-only registers ignore writes without PSLVERR
+// read-only registers ignore writes without PSLVERR, and WIN_CTRL takes only its strobed bytes
 TB_TEST(t_cover_regs, 100000) {
   start(env);
   const uint32_t cnt_hi = kRegCntBase + 4;
@@ -178,6 +178,22 @@ TB_TEST(t_cover_regs, 100000) {
     expect(env, value == reg.second && !slverr, "0x%03x reads 0x%08x slverr %d after a write, expected 0x%08x",
            reg.first, value, slverr, reg.second);
   }
+
+  const uint32_t win_ctrl = kRegWinBase + kWinStride * 3 + 16;
+  struct Write {
+    uint8_t strobe;
+    uint32_t data;
+    uint32_t expected;
+  };
+  const Write writes[] = {{0x1, 0x0000051f, 0x0001}, {0x2, 0x00000900, 0x0901}, {0x0, 0x00000000, 0x0901},
+                          {0xc, 0xffff0000, 0x0901}};
+  for (const auto& write : writes) {
+    env.apb_write(win_ctrl, write.data, write.strobe);
+    uint32_t value = env.apb_read(win_ctrl);
+    expect(env, value == write.expected, "WIN_CTRL(3) reads 0x%08x after writing 0x%08x with strobes 0x%x, expected 0x%08x",
+           value, write.data, write.strobe, write.expected);
+  }
+  env.apb_write(win_ctrl, 0);
   settle(env);
 }
 
