@@ -1,0 +1,319 @@
+==============================
+Benitoite-IOCB verification
+==============================
+
+bnt_iocb is checked against the Benitoite-IOCB interface document at four levels. Unit
+testbenches drive single units against their own models. A C++ harness drives the whole
+bridge from its ports, with a home, caching agents and a transaction-level reference model
+behind it. SymbiYosys proves the ordering and snoop units at 4 trackers and 2 chains, and
+two Murphi models check the host-port protocol and the tracker pipeline. ``make coverage``
+measures what the unit and harness runs reach, as line and branch coverage of the RTL and as
+cover points bound into the design.
+
+Checks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Check
+     - Target
+     - What it checks
+   * - tb_axi_split (dv/unit/axi_split)
+     - make test
+     - bnt_axi_in against a model of AXI4 beat addresses and lanes: splitting into segments
+       for every burst type, size and alignment, the covered flag, stash resolution from
+       AWUSER and the windows, chain mapping, B after every post with SLVERR for poison,
+       the same-ID read wait and R beats. Three seeds.
+   * - tb_trk, tb_trk_small (dv/unit/trk, trk_small)
+     - make test
+     - bnt_trk against a reference tracker table at 128 and 4 trackers: allocation, the
+       same-line links through the CAM stages, every event's state change, the snoop and
+       read lookups, and release. Three seeds each.
+   * - tb_ord, tb_ord_small, tb_ord_props (dv/unit/ord, ord_small, ord_props)
+     - make test
+     - bnt_ord against a model of the chains: strict order, relaxed commits, starved commits
+       at the grant, cut-through, one commit a cycle, post order and the write-data fields.
+       ord_props also runs the proof properties of formal/ as concurrent SVA at 4 trackers
+       and 2 chains.
+   * - tb_snp, tb_snp_props (dv/unit/snp, snp_props)
+     - make test
+     - bnt_snp against the snoop rules table with directed snoops in the cycle of every
+       event, the answer timing of 3 cycles, the credit, and the loss and re-request events.
+       snp_props runs the proof properties as SVA.
+   * - harness, always on (dv/tb)
+     - make test
+     - In every harness test: the reference model checks every posted line byte for byte,
+       strict order per ID, poison and stash of each write-data message, B after every
+       post with its BRESP, R data, RRESP and R order, and the final memory image. The home
+       model checks ownership (one owner per line), the request rules, every snoop answer
+       against the line's state at the home, answer timing (every answer presented 3 cycles
+       after its snoop when the response channel is free, and never later than 3 cycles for
+       MISS and 5 for a hit), valid and payload stability, and port state in and after
+       reset. The design's own concurrent assertions run in every test.
+   * - make formal
+     - make formal
+     - bnt_ord and bnt_snp at 4 trackers and 2 chains, by k-induction: order, single commit,
+       post order, commit-queue room, the head-wait and post-wait bounds, snoop answers and
+       timing, loss and re-request. The properties are listed in formal/README.rst.
+   * - make model
+     - make model (outside CI)
+     - One owner per line, no data supplied for a line not held, INV_DATA data, merge
+       values, strict order, and that every write can still post, over two trackers.
+
+Harness tests
+=============
+
+Each harness test is a line of dv/tb/tests.list and runs with every always-on check above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and its own checks
+   * - t_smoke
+     - A few whole lines, one partial line and an exclusive access, then reads of them all.
+   * - t_desc_order (4 seeds)
+     - Payload then descriptor on 16 IDs, four polling agents, snoops and resets. Agents
+       that see a descriptor must see its payload.
+   * - t_line_rate, t_line_rate_snoop
+     - Aligned 4 to 16 line bursts on 16 IDs, without and with 5% of lines snooped, over
+       20,000 lines (100,000 in ``make -C dv/tb full``). The line rate is checked against
+       0.93 and 0.80 lines a cycle.
+   * - t_stash_cut, t_dr10, t_sr5
+     - Cut-through lines, stashed and not. Write data within 4 cycles of the last W beat.
+   * - t_snoop_wait
+     - Snoop answers while the request channel is held off for 1,000 cycles, and the commit
+       bound under a hammering agent.
+   * - t_partial_poison (2 seeds)
+     - Unaligned, holed and poisoned lines, with poisoned old data at the home.
+   * - t_reads
+     - RD_ONCE, same-ID waits, buffer hits, the partial committed line, R order across IDs,
+       narrow reads, and more than 16 read lines against a slow home.
+   * - t_random (8 seeds, and one at --full size)
+     - Random bursts of every type, size, alignment and length, reads, snoops, stash
+       windows and backpressure on every channel.
+   * - t_corner_snoop_grant
+     - Snoops in the cycle of the grant of a head write. At least 12 must land there.
+   * - t_corner_two_chains
+     - Two IDs writing the same six lines.
+   * - t_corner_4k
+     - INCR bursts across 4 KiB with partial lines at both ends.
+   * - t_corner_starve_full
+     - A starved head while every tracker is busy, with the commit bound checked.
+   * - t_corner_reset_owned
+     - Reset while the bridge holds lines, then traffic from the first cycle after reset.
+   * - t_regs
+     - Reset values, read-write fields, strobes, unmapped and read-only offsets, stash
+       windows, counters against port events, the held high word, interrupts, CNT_CLR and
+       reset.
+   * - t_dr1 to t_dr11, t_sr1 to t_sr6
+     - The failing cases of the design review, one test each, as listed in the Design
+       review document.
+   * - t_model_* (7 tests)
+     - The counterexamples of the protocol models, replayed at the ports.
+   * - t_cover_chains
+     - On each of 16 IDs at once, a clean line, a line snooped once after its grant and a
+       hammered line, with W held back, so that every chain commits lines with 0, 1 and 2
+       losses.
+   * - t_cover_aged_read
+     - The write-data channel is held while one ID streams whole lines, and reads on another
+       ID hit lines still in the commit queue as the channel opens.
+   * - t_cover_poison_beats
+     - Poison on the first, a middle and the last beat of 4-beat bursts, and on a single beat.
+
+Features and tests
+==================
+
+Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Rule (interface section)
+     - Tests
+     - Cover points
+   * - Reset: port state in and after a reset cycle, transactions dropped (Clock and reset)
+     - Always-on checks. t_corner_reset_owned, t_desc_order, t_cover_reset_states, t_regs
+       (register values). tb_trk, tb_ord and tb_snp reset in mid-traffic.
+     - cg_reset.*
+   * - Bursts and lines: every type, size, alignment, 4 KiB crossing, segments
+     - tb_axi_split. t_random, t_corner_4k, t_partial_poison, t_dr1, t_dr11.
+     - cg_burst.*
+   * - Byte merge within a segment, exact strobes
+     - Reference model in every test. tb_axi_split.
+     -
+   * - AWUSER stash, core, relaxed and WUSER poison
+     - tb_axi_split. t_regs (windows, STASH_EN), t_stash_cut, t_partial_poison,
+       t_cover_poison_beats, t_dr9 (relaxed).
+     - cg_poison.cp_beat, cg_commit.cp_source.relaxed_line
+   * - Write order and B: chains, AW waits, B after posts, BRESP
+     - tb_axi_split, tb_ord. Reference model in every test. t_desc_order, t_corner_two_chains.
+     - cg_commit.x_chain_losses
+   * - Reads and R: same-ID wait, buffer copy, wait for a partial committed line, RD_ONCE,
+       R order, RRESP
+     - tb_axi_split. t_reads, t_dr6, t_smoke, t_random, t_cover_aged_read.
+     - cg_read.*
+   * - Host-port handshakes and ready outside reset
+     - Home model in every test. t_random (backpressure on every channel).
+     -
+   * - Requests: OWN_D after data, upgrade, one tracker per line, re-request after the
+       answer
+     - tb_trk. Home model in every test. t_dr1, t_dr3, t_model_upgrade_snoop,
+       t_model_same_line_back_to_back.
+     - cg_snoop.cp_answer_state.inv_upgrading, cg_pool.cp_old_reserve
+   * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
+     - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
+       t_cover_chains.
+     - cg_commit.cp_source.starved_grant, cg_commit.x_chain_losses,
+       cg_snoop.cp_grant_cycle.starved_grant_wb_pend
+   * - Snoop rules by tracker state, and answer timing
+     - tb_snp, make formal (f_answer, f_latency). Home model in every test. t_dr2, t_dr8,
+       t_sr2, t_snoop_wait, t_model_snoop_blocks_commit.
+     - cg_snoop.cp_answer_state, cg_snoop.cp_answer_waiter
+   * - Snoop and grant of one line in one cycle
+     - tb_snp. t_corner_snoop_grant, t_model_grant_snoop_same_cycle, t_model_starved_commit.
+     - cg_snoop.cp_grant_cycle
+   * - Writes: WB, WR_STASH, byte enables, poison of the message
+     - tb_ord. Reference model in every test. t_stash_cut, t_sr6, t_dr5, t_dr7.
+     - cg_event.cp_stash, cg_event.cp_poison
+   * - Commit selection: starved first, strict heads fair, relaxed when no head is ready,
+       cut-through, one commit a cycle, commit queue
+     - tb_ord, make formal (f_commit_one, f_head_wait, f_post_wait). t_dr9, t_dr10,
+       t_cover_aged_read (full queue).
+     - cg_commit.cp_source, cg_queue.*
+   * - Commit bound under a hammering agent
+     - BoundCheck in t_corner_starve_full, t_sr4, t_model_starved_commit. t_snoop_wait.
+     - cg_commit.cp_losses
+   * - Invariants: order, ownership, every byte once
+     - Reference and home models in every test. make formal (f_order). make model.
+     -
+   * - Where requests meet (every row)
+     - t_corner_two_chains, t_dr1, t_model_same_line_back_to_back (same line), t_reads
+       (read and write), t_sr1 (request during an open snoop), t_model_upgrade_snoop,
+       t_sr4 (two starved lines).
+     - cg_snoop.cp_answer_waiter
+   * - Slot pool and old-data reserve
+     - t_dr11, t_sr3, t_random, t_cover_reset_states.
+     - cg_pool.*
+   * - Buffer port priorities, aged R read
+     - t_sr3, t_cover_aged_read.
+     - cg_read.cp_aged
+   * - Performance: line rate, snoop answer time, stash within 4 cycles
+     - t_line_rate, t_line_rate_snoop, make -C dv/tb full, t_dr8, t_stash_cut, t_dr10.
+     -
+   * - Errors: poison sources, dropped GRANT, GRANT_D and RD_DATA
+     - t_partial_poison, t_dr7, t_sr6, t_regs (protocol errors).
+     - cg_event.cp_perr_*, cg_read.cp_rresp
+   * - Registers: map, access rules, windows, counters, held word, interrupts
+     - t_regs, t_random (windows).
+     - cg_access.*, cg_window.*, cg_counter_read.*, cg_control.*, cg_event.*
+
+Cover points
+============
+
+The cover points are SystemVerilog covergroups in dv/cover/bnt_iocb_cov.sv, bound into
+bnt_iocb by dv/cover/bnt_iocb_bind.sv. They read the ports, the tracker state vector
+(trk_t), the ready-to-commit vector, the chain heads and the events between the units at
+bnt_iocb level. They are compiled into the harness only for ``make coverage``, with
+Verilator's ``--coverage-user``. Every bin is a cover point, including each bin of a cross.
+Two counts are kept by the cover module itself: the free slots, from the slot takes and
+returns between the units, and the AXI ID of each burst table entry, from AW order and the
+allocation of each burst's last segment, which tells whether a read waits behind a write of
+its ID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Bins
+   * - cg_snoop
+     - Answer against the state of the line's tracker that is not waiting for a predecessor,
+       in the decision cycle: MISS with no tracker, idle (no request), requested or posted,
+       INV when owned or upgrading, INV_DATA when holding old data, WB_PEND when committed.
+       Every answer while a same-line successor waits. A snoop in the handshake cycle of a
+       GRANT (INV), a GRANT_D (INV_DATA) or a starved line's GRANT (WB_PEND).
+   * - cg_commit
+     - Commit source: starved grant, cut-through, strict head, relaxed line off the head.
+       Losses 0, 1 and 2 (a starved commit) crossed with every chain.
+   * - cg_queue
+     - The commit queue empty and full (CQ_DEPTH committed lines not posted), and full while
+       a ready head waits.
+   * - cg_burst
+     - Burst type crossed with size. Type against alignment (line, size within the line, not
+       size aligned). For INCR, size and alignment crossed with 4 KiB crossing, and 4 KiB
+       crossing crossed with a partial first and a partial last line.
+   * - cg_poison
+     - Poison on a single beat, and on the first, a middle and the last beat of a burst.
+   * - cg_read
+     - A read held behind a same-ID write, a read line served from the buffer and from the
+       home, buffer reads for R granted at once, after waiting and after AGE_LIMIT cycles,
+       and an R beat with SLVERR.
+   * - cg_pool
+     - Free slots down to OLD_SLOT_RESERVE (W and reads get no slot) and down to 5 (no slot
+       is offered at all), and a line that gives up its old data for byte enables.
+   * - cg_access, cg_window, cg_counter_read, cg_control, cg_event
+     - Read and write of every register kind, PSLVERR, an access to every window, every
+       counter read nonzero, CNT_CLR, W1C of IRQ_STATUS and PERR_STATUS, o_irq, and the
+       event of every counter, interrupt cause and dropped-message cause.
+   * - cg_reset
+     - A reset after a run that finds trackers idle, requested, owned, upgrading, holding
+       old data, committed, posted, waiting on a predecessor, and none active.
+
+Coverage gate
+=============
+
+``make coverage`` builds the unit testbenches and the harness with line and branch coverage
+under build/coverage, runs the same seeds and list as ``make test``, and runs dv/coverage.py.
+A source point counts as reached when any instance in any run reached it. The target fails
+when a run fails that is not in dv/known_issues.txt, when a run leaves no coverage file,
+when the RTL's line or branch coverage after exclusions is below 90%, when a cover point was
+never hit, or when an exclusion in dv/coverage_exclusions.txt no longer matches its source
+line or excludes no point. It prints the figures of each RTL file and the hit count of every cover point, and
+writes build/coverage/cover_points.txt and the uncovered RTL points.
+
+.. list-table:: Results of make coverage
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Target
+     - Measured
+   * - RTL lines reached, after exclusions
+     - 90%
+     - 99.7% (359 of 360)
+   * - RTL branches reached, after exclusions
+     - 90%
+     - 99.2% (514 of 518)
+   * - Cover points hit
+     - every one
+     - 287 of 287
+
+Not checked
+===========
+
+* An aged merge no longer exists. A partial line is merged with its old data as the commit
+  queue reads it, and AGE_LIMIT applies to R reads only, so there is no cover point for it.
+  Until that change is merged, the RTL points that make coverage does not reach are the
+  arbitration between an aged merge and an aged R read in bnt_buf (bnt_buf.sv lines 438,
+  479 and 482), a data-slot take with the free vector empty (bnt_buf.sv line 229, which
+  cannot happen while a data slot is offered only above OLD_SLOT_RESERVE free slots), and a
+  read lookup of a partial committed line in the cycle the line posts (bnt_rd.sv line 288).
+* Request fairness (at most one request of every other tracker or read entry while one
+  waits) and the 2-cycle request figure are not checked by any test. They enter only through
+  the commit bound that BoundCheck measures.
+* No test checks that a covered line asks OWN rather than OWN_D. A covered line whose
+  segment, with strobe holes, is written before its request goes out asks OWN_D at once.
+  This is listed in dv/known_issues.txt.
+* The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
+  the unit testbenches and make formal, not by the harness.
+* The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
+  reached.
+* The home obligations are assumptions. The harness home keeps them and does not test the
+  bridge against a home that breaks them.
+* The harness and the unit testbenches run in Verilator only.
+* Placement, routing and a gate-level run are not built.
