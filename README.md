@@ -50,6 +50,7 @@ answered in a fixed three cycles. Registers are on APB.
 | [doc/interface.rst](doc/interface.rst) | ports, host-port protocol, ordering, registers, errors, performance |
 | [doc/architecture.rst](doc/architecture.rst) | units, the signals between them, pipelines, slot pool, buffer ports |
 | [doc/models.rst](doc/models.rst) | the two protocol models and what they check |
+| [doc/verification.rst](doc/verification.rst) | test plan: checks, tests and cover points for each rule |
 | [doc/design_review.rst](doc/design_review.rst) | faults found in the plan, their fixes and covering tests |
 | [formal/README.rst](formal/README.rst) | the properties proved on bnt_ord and bnt_snp, and their assumptions |
 | [tools/README.rst](tools/README.rst) | the tool flow: which tool runs each step, and versions |
@@ -61,6 +62,7 @@ answered in a fixed three cycles. Registers are on APB.
 | `rtl/` | SystemVerilog, `bnt_iocb.f` (design) and `bnt_iocb_sim.f` (adds the register-file macro model) |
 | `dv/unit/` | unit testbenches of the splitter, tracker table, ordering and snoop units |
 | `dv/tb/`, `dv/refmodel/` | top-level C++ harness and the transaction-level reference model |
+| `dv/cover/` | cover points bound into the design for `make coverage` |
 | `dv/model/` | rumur models of the host-port protocol and the tracker pipeline |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | directed cases written by the project |
@@ -88,6 +90,10 @@ synthesis and timing), `make model` (protocol models, outside CI), `make -C dv/t
 Verilator's line coverage, which also counts both arms of every `if` and conditional operator
 as branches, runs the same seeds and list as `make test`, and prints the line and branch
 figures of each RTL file. A point counts as covered when any instance in any run reached it.
+The harness build also binds the cover points of `dv/cover/` into the design, and the hit
+count of each is printed. The target fails below 90% of the RTL's lines or branches after
+exclusions and on a cover point never hit. The test plan, with each rule of the interface
+mapped to its tests and cover points, is [doc/verification.rst](doc/verification.rst).
 Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt).
 
 ## Measured results
@@ -101,7 +107,8 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 | commit time under a hammering agent, L = 80 | specification's bound, 849 + 33 cycles | 299 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 99.2% of branches | `make coverage` |
+| cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 
 Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
 
