@@ -157,6 +157,9 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        R order, RRESP
      - tb_axi_split. t_reads, t_dr6, t_smoke, t_random, t_cover_aged_read.
      - cg_read.*
+   * - Ignored attributes: AxLOCK answered OKAY, AxCACHE, AxPROT, AxQOS, AxREGION
+     - t_smoke (exclusive write and read), t_random (AxLOCK on 5% of bursts).
+     -
    * - Host-port handshakes and ready outside reset
      - Home model in every test. t_random (backpressure on every channel).
      -
@@ -174,6 +177,10 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      - tb_snp, make formal (f_answer, f_latency). Home model in every test. t_dr2, t_dr8,
        t_sr2, t_snoop_wait, t_model_snoop_blocks_commit.
      - cg_snoop.cp_answer_state, cg_snoop.cp_answer_waiter
+   * - Snoop credit, and answers queued in order while the response channel is held
+     - tb_snp, make formal (f_owed, f_ready). Home model in every test. t_dr3, t_sr1,
+       t_random (response channel ready 90% of cycles).
+     - cg_event.cp_snoop
    * - Snoop and grant of one line in one cycle
      - tb_snp. t_corner_snoop_grant, t_model_grant_snoop_same_cycle, t_model_starved_commit.
      - cg_snoop.cp_grant_cycle
