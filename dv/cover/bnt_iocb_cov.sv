@@ -774,4 +774,11 @@ module bnt_iocb_cov
   assign unused = ^{i_issue_valid, i_issue_op, i_loss_valid, i_hp_rd_poison, i_hp_wd_valid,
                     i_hp_wd_ready, i_hp_wd_poison, i_bvalid, i_bready, i_bresp, i_arburst};
 
+  // the counts behind the pool and queue bins stay within their sizes
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r <= FREE_W'(NUM_SLOT));
+
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_used <= CQ_W'(CQ_DEPTH));
+
 endmodule
