@@ -1,3 +1,4 @@
+#include <map>
 #include <set>
 
 #include "tb_tests.h"
@@ -163,6 +164,29 @@ TB_TEST(t_cover_reset_states, 800000) {
   env.axi.write(env.axi.make_write(2, addr_of(base + 0x100) + 32, 0, 5, kBurstIncr, 0, env.rng));
   settle(env);
   note(env, "%zu lines held at the first reset", held);
+}
+
+// covered lines with strobe holes, written while the request channel is held off, still ask OWN
+TB_TEST(t_cover_covered_own, 200000) {
+  start(env);
+  const uint64_t base = 0xE40000;
+  const int count = 4;
+  env.home.config().req_hold.push_back({env.cycle() + 1, 60});
+  std::map<uint64_t, int> first_op;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op != kReqRdOnce && event.line >= base && event.line < base + count) first_op.emplace(event.line, event.op);
+  });
+  for (int k = 0; k < count; k++) {
+    WriteBurst holed = env.axi.make_lines(5, base + k, 1, 0, env.rng);
+    holed.beats[0].strb = 0x00ffffffffffff00ull;
+    env.axi.write(std::move(holed));
+  }
+  settle(env);
+  for (int k = 0; k < count; k++) {
+    auto it = first_op.find(base + k);
+    expect(env, it != first_op.end() && it->second == kReqOwn, "covered line 0x%llx first asked %s, expected OWN",
+           static_cast<unsigned long long>(base + k), it == first_op.end() ? "nothing" : req_name(it->second));
+  }
 }
 
 // read-only registers ignore writes without PSLVERR, and WIN_CTRL takes only its strobed bytes
