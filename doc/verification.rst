@@ -123,6 +123,15 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        ID hit lines still in the commit queue as the channel opens.
    * - t_cover_poison_beats
      - Poison on the first, a middle and the last beat of 4-beat bursts, and on a single beat.
+   * - t_cover_reset_states
+     - Reset while lines hold old data behind a full commit queue, and reset during an
+       upgrade. No line may stay held after reset.
+   * - t_cover_regs
+     - Writes to read-only registers complete without PSLVERR and change nothing, and
+       WIN_CTRL takes only the bytes whose strobe is set.
+   * - t_cover_covered_own
+     - Covered lines with strobe holes, written while the request channel is held off, must
+       first ask OWN. It fails and is listed in dv/known_issues.txt.
 
 Features and tests
 ==================
@@ -166,7 +175,7 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
    * - Requests: OWN_D after data, upgrade, one tracker per line, re-request after the
        answer
      - tb_trk. Home model in every test. t_dr1, t_dr3, t_model_upgrade_snoop,
-       t_model_same_line_back_to_back.
+       t_model_same_line_back_to_back, t_cover_covered_own (OWN for a covered line, fails).
      - cg_snoop.cp_answer_state.inv_upgrading, cg_pool.cp_old_reserve
    * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
      - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
@@ -313,9 +322,6 @@ Not checked
 * Request fairness (at most one request of every other tracker or read entry while one
   waits) and the 2-cycle request figure are not checked by any test. They enter only through
   the commit bound that BoundCheck measures.
-* No test checks that a covered line asks OWN rather than OWN_D. A covered line whose
-  segment, with strobe holes, is written before its request goes out asks OWN_D at once.
-  This is listed in dv/known_issues.txt.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
