@@ -27,6 +27,9 @@ module bnt_axi_split
 );
 
   localparam int WRAP_W = 4;
+  // the line address steps in two parts, so the long carry is taken from a register
+  localparam int LOW_W = 12;
+  localparam int HIGH_W = LADDR_W - LOW_W;
   localparam int WBYTE_W = WRAP_W + OFFS_W;
   localparam int SIZE_W = 3;
   localparam logic [SIZE_W-1:0] SIZE_LINE = SIZE_W'(OFFS_W);
@@ -76,6 +79,11 @@ module bnt_axi_split
   logic [LADDR_W-1:0] laddr_inc;
   logic [WRAP_W-1:0] wrap_low;
   logic [LADDR_W-1:0] step_laddr;
+  logic [HIGH_W-1:0] high_inc_r;
+  logic high_inc_ok_r;
+  logic low_carry;
+  logic step_incr;
+  logic carry_wait;
 
   logic advance;
   logic load;
@@ -130,7 +138,10 @@ module bnt_axi_split
   assign step_beats = step_full ? BEAT_W'(cur_lbm1_r) : BEAT_W'(cur_rem_m1_r);
   assign step_rem_m1 = cur_rem_m1_r - lbm1_len - 1'b1;
   assign step_cov = step_full;
-  assign laddr_inc = cur_laddr_r + 1'b1;
+  assign low_carry = &cur_laddr_r[LOW_W-1:0];
+  assign laddr_inc = {
+    low_carry ? high_inc_r : cur_laddr_r[LADDR_W-1:LOW_W], cur_laddr_r[LOW_W-1:0] + 1'b1
+  };
   assign wrap_low = (cur_laddr_r[WRAP_W-1:0] & ~cur_lmask_r) | (laddr_inc[WRAP_W-1:0] & cur_lmask_r);
 
   always_comb begin
@@ -143,9 +154,15 @@ module bnt_axi_split
     endcase
   end
 
+  assign step_incr = (cur_type_r != BURST_FIXED) && (cur_type_r != BURST_WRAP);
+
+  // A step that carries into the upper address part waits one cycle when the upper part
+  // was loaded or stepped in the previous cycle, because high_inc_r then lags by a cycle.
+  assign carry_wait = step_incr && low_carry && !high_inc_ok_r && !cur_last_r;
+
   // the stepper moves on registered space only, which keeps the consumer's ready off the
   // line increment
-  assign advance = cur_vld_r && !skid_vld_r;
+  assign advance = cur_vld_r && !skid_vld_r && !carry_wait;
   assign o_burst_ready = !cur_vld_r || (advance && cur_last_r);
   assign load = i_burst_valid && o_burst_ready;
 
@@ -176,6 +193,19 @@ module bnt_axi_split
       cur_cov_r <= step_cov;
       cur_last_r <= step_last;
       cur_rem_m1_r <= step_rem_m1;
+    end
+  end
+
+  // upper address part plus one, a cycle behind cur_laddr_r
+  always_ff @(posedge i_clk) begin
+    high_inc_r <= cur_laddr_r[LADDR_W-1:LOW_W] + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      high_inc_ok_r <= 1'b0;
+    end else begin
+      high_inc_ok_r <= !(load || (advance && !cur_last_r && step_incr && low_carry));
     end
   end
 
@@ -223,6 +253,12 @@ module bnt_axi_split
   a_beats_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cur_vld_r && (cur_type_r != BURST_FIXED) |-> LEN_W'(cur_beats_r) <= lbm1_len);
+
+  // the upper part steps only from a current increment
+  a_high_inc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    advance && !cur_last_r && step_incr && low_carry |->
+      high_inc_r == cur_laddr_r[LADDR_W-1:LOW_W] + 1'b1);
 
   // the skid fills only behind a held head
   a_skid :
