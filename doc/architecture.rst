@@ -329,7 +329,8 @@ A tracker is eligible when it is active, not waiting for a predecessor, not wait
 snoop response handshake, and either holds no ownership and has no request outstanding, or
 needs an upgrade. The opcode follows these rules:
 
-* A covered line requests OWN.
+* A covered line requests OWN, unless its segment is already written with a partial mask
+  when the request is issued, in which case it requests OWN_D as below.
 * A line that is not covered requests OWN_D once its segment data is written, and reserves an
   old-data slot when the request is issued. Asking only after the data is written means every
   old-data slot belongs to a line that can finish without more W, so W and old data cannot

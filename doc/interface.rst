@@ -576,7 +576,10 @@ Requests
 The bridge sends requests under these rules:
 
 * A write line whose segment is covered requests OWN as soon as its tracker is allocated and
-  any earlier tracker of the same line has been released. A line that is not covered requests
+  any earlier tracker of the same line has been released. When its segment has already been
+  written with strobe holes by the time the request is sent (the request channel was held
+  off, for example), it requests OWN_D as a line that is not covered does, and no upgrade
+  follows. A line that is not covered requests
   OWN_D once its segment's W beats have been taken, and must first reserve an old-data slot.
   Waiting for the data means that every old-data slot is held by a line that can finish
   without more W.

@@ -130,8 +130,8 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
      - Writes to read-only registers complete without PSLVERR and change nothing, and
        WIN_CTRL takes only the bytes whose strobe is set.
    * - t_cover_covered_own
-     - Covered lines with strobe holes, written while the request channel is held off, must
-       first ask OWN. It fails and is listed in dv/known_issues.txt.
+     - Covered lines with strobe holes, written while the request channel is held off, ask
+       OWN_D as their only request, with no upgrade.
 
 Features and tests
 ==================
@@ -175,7 +175,7 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
    * - Requests: OWN_D after data, upgrade, one tracker per line, re-request after the
        answer
      - tb_trk. Home model in every test. t_dr1, t_dr3, t_model_upgrade_snoop,
-       t_model_same_line_back_to_back, t_cover_covered_own (OWN for a covered line, fails).
+       t_model_same_line_back_to_back, t_cover_covered_own (OWN_D for a covered line written with holes before its request).
      - cg_snoop.cp_answer_state.inv_upgrading, cg_pool.cp_old_reserve
    * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
      - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,

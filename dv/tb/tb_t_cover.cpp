@@ -166,15 +166,19 @@ TB_TEST(t_cover_reset_states, 800000) {
   note(env, "%zu lines held at the first reset", held);
 }
 
-// covered lines with strobe holes, written while the request channel is held off, still ask OWN
+// covered lines with strobe holes, written while the request channel is held off, ask OWN_D once
 TB_TEST(t_cover_covered_own, 200000) {
   start(env);
   const uint64_t base = 0xE40000;
   const int count = 4;
   env.home.config().req_hold.push_back({env.cycle() + 1, 60});
   std::map<uint64_t, int> first_op;
+  std::map<uint64_t, int> requests;
   env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
-    if (event.op != kReqRdOnce && event.line >= base && event.line < base + count) first_op.emplace(event.line, event.op);
+    if (event.op != kReqRdOnce && event.line >= base && event.line < base + count) {
+      first_op.emplace(event.line, event.op);
+      requests[event.line]++;
+    }
   });
   for (int k = 0; k < count; k++) {
     WriteBurst holed = env.axi.make_lines(5, base + k, 1, 0, env.rng);
@@ -182,10 +186,13 @@ TB_TEST(t_cover_covered_own, 200000) {
     env.axi.write(std::move(holed));
   }
   settle(env);
+  // the data with its holes is written before the channel opens, so the first request is OWN_D
   for (int k = 0; k < count; k++) {
     auto it = first_op.find(base + k);
-    expect(env, it != first_op.end() && it->second == kReqOwn, "covered line 0x%llx first asked %s, expected OWN",
+    expect(env, it != first_op.end() && it->second == kReqOwnD, "covered line 0x%llx first asked %s, expected OWN_D",
            static_cast<unsigned long long>(base + k), it == first_op.end() ? "nothing" : req_name(it->second));
+    expect(env, requests[base + k] == 1, "covered line 0x%llx sent %d requests, expected one",
+           static_cast<unsigned long long>(base + k), requests[base + k]);
   }
 }
 
