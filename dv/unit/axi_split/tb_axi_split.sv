@@ -531,6 +531,9 @@ module tb_axi_split;
     if (chance(30)) begin
       // land near a 4 KiB boundary
       q.addr = {q.addr[63:12], 12'd0} + 64'h1000 - 64'(urange(1, 300));
+    end else if (chance(5)) begin
+      // or near a 256 KiB boundary, where the line address carries past its low 12 bits
+      q.addr = {q.addr[63:18], 18'd0} + 64'h40000 - 64'(urange(1, 300));
     end
     if (q.btype == int'(BURST_WRAP)) begin
       q.len  = lens[rnd()%4];
