@@ -28,5 +28,23 @@ SYNTH = mkdir -p $(SYNTH_OUT) && \
 	  grep 'SDC-002' $(SYNTH_OUT)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
 	fi
 
+# synthesis for the gate-level runs, at $(GLS_PARAMS), with the libraries and rules of make
+# synth; the netlist is $(GLS_OUT)/$(TOP).v
+GLS_OUT = $(BUILD)/gls
+GLS_SYNTH = mkdir -p $(GLS_OUT) && \
+	gatesyn --top $(TOP) $(addprefix -G ,$(GLS_PARAMS)) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) \
+	  --sdc $(SDC) --reset $(RESET) $(foreach p,$(DONT_USE),--dont-use '$(p)') --threads $(GLS_THREADS) \
+	  --stat $(GLS_OUT)/cells.txt -o $(GLS_OUT)/$(TOP).v -f $(RTL_F) > $(GLS_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(GLS_OUT)/synth.log; exit 1; }; \
+	grep -h '\[FLOW-040\]' $(GLS_OUT)/synth.log | sed 's/^Note: \[FLOW-040\] /synthesis: /'; \
+	if grep -q 'SDC-002' $(GLS_OUT)/synth.log; then \
+	  grep 'SDC-002' $(GLS_OUT)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
+	fi
+
+# four-state run of a netlist from unknown values: the kit's cell models with their tables,
+# paths and checks off; $(1) holds the sources, $(2) the top and $(3) the log
+GLS_XSIM_MODELS = $(addprefix $(CELL_MODELS)/,$(CELL_MODEL_FILES) asap7sc7p5t_SEQ_RVT_TT_220101.v empty.v)
+GLS_XSIM = poppy sim $(GLS_XSIM_MODELS) $(1) --top $(2) -nospecify --timescale 1ns/10ps > $(3) 2>&1
+
 # unit testbenches in the simulator, for dv/run_tests.py --sim-cmd
 UNIT_SIM = poppy sim -f {files} --top {top} --seed {seed} +seed={seed}
