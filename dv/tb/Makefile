@@ -1,9 +1,20 @@
 REPO := $(abspath ../..)
-BUILD := $(REPO)/build/tb
+
+# top parameters, such as PARAMS="NTRK=16 NCHAIN=4", which give the build a folder of its own
+PARAMS :=
+empty :=
+space := $(empty) $(empty)
+SIZE := $(subst $(space),-,$(subst =,,$(strip $(PARAMS))))
+BUILD := $(REPO)/build/tb$(if $(SIZE),-$(SIZE))
 OBJ := $(BUILD)/obj
 BIN := $(BUILD)/bnt_tb
+
+# another source list, such as a netlist's, is named from the repository or in full
 RTL_LIST := $(if $(wildcard $(REPO)/rtl/bnt_iocb_sim.f),rtl/bnt_iocb_sim.f,rtl/bnt_iocb.f)
-RTL_FILES := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.v $(REPO)/rtl/*/*.sv $(REPO)/rtl/*/*.v) $(REPO)/$(RTL_LIST)
+inrepo = $(foreach f,$(1),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
+LIST_PATH := $(call inrepo,$(RTL_LIST))
+LISTED := $(call inrepo,$(shell sed -e 's://.*::' -e '/^[[:space:]]*-/d' $(LIST_PATH) 2>/dev/null))
+RTL_FILES := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.v $(REPO)/rtl/*/*.sv $(REPO)/rtl/*/*.v) $(LIST_PATH) $(LISTED)
 TB_SOURCES := $(sort $(wildcard $(REPO)/dv/tb/*.cpp))
 TB_HEADERS := $(wildcard $(REPO)/dv/tb/*.h)
 REF_SOURCES := $(REPO)/dv/refmodel/bnt_ref.cpp
@@ -18,7 +29,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --top-module bnt_iocb --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "$(CXXOPT) -std=c++17 -I$(REPO)/dv/tb -I$(REPO)/dv/refmodel" \
   -MAKEFLAGS "OPT_FAST=$(CXXOPT) OPT_SLOW=$(CXXOPT) OPT_GLOBAL=$(CXXOPT)" \
-  --Mdir $(OBJ) -o bnt_tb $(if $(COVERAGE_DIR),--coverage-line)
+  --Mdir $(OBJ) -o bnt_tb $(if $(COVERAGE_DIR),--coverage-line) $(addprefix -G,$(PARAMS))
 
 .PHONY: all build test full sweep clean
 
