@@ -26,6 +26,27 @@ CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
 MACRO_LIBS := $(LIB_DIR)/fakeregfile_128x64.lib
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# gate-level runs at the size that is laid out, with the full buffer and its macros
+GLS_PARAMS := NTRK=16 NCHAIN=4
+GLS_MACROS := 9
+GLS_THREADS := 2
+# the netlist's model is some 50 MB of C++, which took 25 minutes to build at -O2; t_smoke
+# runs in well under a second without
+GLS_JOBS := 4
+GLS_CXXOPT := -O0
+GLS_TEST := t_smoke
+GLS_LIMIT := 1800
+CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODEL_FILES := $(addprefix asap7sc7p5t_,$(addsuffix _RVT_TT_201020.v,AO INVBUF OA SIMPLE))
+# Verilator had not elaborated the netlist with the platform's cell models after 13 minutes, so
+# it runs the netlist as Yosys's gates, built from the cells' Liberty functions and flattened.
+# The macros stay instances, of their model in rtl/sim.
+GLS_FLATTEN = $(foreach lib,$(CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
+	read_verilog $(GLS_OUT)/$(TOP).v; hierarchy -check -top $(TOP); flatten; \
+	select -assert-none t:*_ASAP7_75t_R; check -assert; opt_clean; \
+	write_verilog -noattr $(GLS_OUT)/$(TOP)_flat.v
+
 include tools/flow.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt \
@@ -33,8 +54,8 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waiver
 SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
 
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
-	test test-sim coverage formal elab elab-full elab-small model synth mutants mutants-ci check-tools \
-	clean
+	test test-sim coverage formal elab elab-full elab-small model synth gls gls-synth gls-smoke \
+	gls-reset mutants mutants-ci check-tools clean
 
 lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
 
@@ -98,6 +119,50 @@ model:
 
 synth:
 	$(SYNTH)
+
+# the netlist at GLS_PARAMS runs GLS_TEST in the harness under Verilator, and leaves reset with
+# every control output known in the simulator, from unknown values; both run after a failure
+gls: gls-synth
+	@status=0; \
+	$(MAKE) --no-print-directory gls-smoke || status=1; \
+	$(MAKE) --no-print-directory gls-reset || status=1; \
+	exit $$status
+
+gls-synth:
+	$(GLS_SYNTH)
+	@cells=$$(awk '$$NF == "cells" {print $$1}' $(GLS_OUT)/cells.txt); \
+	macros=$$(awk '$$NF == "$(MACROS)" {print $$1}' $(GLS_OUT)/cells.txt); \
+	echo "netlist $(GLS_OUT)/$(TOP).v at $(GLS_PARAMS): $${cells:-no} cells, $${macros:-no} $(MACROS)"; \
+	[ -n "$$cells" ] || { echo "error: no cell count in $(GLS_OUT)/cells.txt" >&2; exit 1; }; \
+	[ "$$macros" = "$(GLS_MACROS)" ] || { echo "error: expected $(GLS_MACROS) $(MACROS)" >&2; exit 1; }
+
+gls-smoke:
+	@test -s $(GLS_OUT)/$(TOP).v || { echo "FAIL $(GLS_TEST) on the netlist: no $(GLS_OUT)/$(TOP).v"; exit 1; }
+	TMPDIR=/tmp yosys -q -l $(GLS_OUT)/flatten.log -p '$(GLS_FLATTEN)' > /dev/null \
+	  || { tail -20 $(GLS_OUT)/flatten.log; exit 1; }
+	@printf '%s\n' $(abspath $(MACRO_MODELS) $(GLS_OUT)/$(TOP)_flat.v) > $(GLS_OUT)/netlist.f.new; \
+	if cmp -s $(GLS_OUT)/netlist.f.new $(GLS_OUT)/netlist.f; then rm $(GLS_OUT)/netlist.f.new; \
+	else mv $(GLS_OUT)/netlist.f.new $(GLS_OUT)/netlist.f; fi
+	$(MAKE) --no-print-directory -C dv/tb build BUILD=$(abspath $(GLS_OUT))/tb \
+	  RTL_LIST=$(abspath $(GLS_OUT))/netlist.f JOBS=$(GLS_JOBS) CXXOPT=$(GLS_CXXOPT)
+	@log=$(GLS_OUT)/$(GLS_TEST).log; \
+	start=$$(date +%s%N); \
+	timeout $(GLS_LIMIT) $(GLS_OUT)/tb/bnt_tb --test $(GLS_TEST) --seed 1 > $$log 2>&1 && code=0 || code=$$?; \
+	line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1 || true); \
+	[ -n "$$line" ] || line="FAIL $(GLS_TEST) on the netlist: exit code $$code without a result line"; \
+	echo "$$line, $$(( ($$(date +%s%N) - start) / 1000000 )) ms, log $$log"; \
+	[ $$code -eq 0 ] && [ "$${line#PASS}" != "$$line" ]
+
+gls-reset:
+	@test -s $(GLS_OUT)/$(TOP).v || { echo "FAIL tb_gls_reset: no $(GLS_OUT)/$(TOP).v"; exit 1; }
+	@log=$(GLS_OUT)/reset.log; \
+	$(call GLS_XSIM,rtl/bnt_pkg.sv $(MACRO_MODELS) $(GLS_OUT)/$(TOP).v dv/gls/tb_gls_reset.sv,tb_gls_reset,$$log) \
+	  && code=0 || code=$$?; \
+	grep -E ': (known|unknown) ' $$log || true; \
+	line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1 || true); \
+	[ -n "$$line" ] || line="FAIL tb_gls_reset: exit code $$code without a result line"; \
+	echo "$$line, log $$log"; \
+	[ $$code -eq 0 ] && [ "$${line#PASS}" != "$$line" ]
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --update

@@ -83,6 +83,10 @@ of the register header and the top-level harness list (`dv/tb/tests.list`), and 
 and are reported, but do not fail the target. Other targets: `make synth` (full-size
 synthesis and timing), `make model` (protocol models, outside CI), `make -C dv/tb full`
 (requirement-size runs) and `make -C dv/tb sweep` (line rate against home latency).
+`make gls`, outside CI, synthesizes the design at 16 trackers and 4 chains with the full
+buffer, runs t_smoke on the netlist and checks in the simulator that every valid and ready,
+`o_hp_active`, `o_irq`, `o_pready` and `o_pslverr` is known in each cycle after reset from
+unknown values (both pass, 5 to 7 minutes on the shared 8-core machine).
 
 `make coverage` rebuilds the unit testbenches and the harness under `build/coverage/` with
 Verilator's line coverage, which also counts both arms of every `if` and conditional operator
