@@ -132,30 +132,31 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 249,099, of them 40,453 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,608 um2 |
-| worst setup slack | -2 ps (target 0, missed) |
-| total negative slack | -2 ps, one endpoint |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 64 ps to spare |
+| cells | 244,379, of them 40,458 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,212 um2 |
+| worst setup slack | -290 ps (target 0, missed) |
+| total negative slack | -19.1 ns |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 38 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_buf | 1,945 | -2 | bnt_rd's read lookup through the read-port grant to the RAM wrapper's same-slot compare |
-| bnt_axi_in | 9,225 | 3 | read splitter line-address increment |
-| bnt_ord | 4,966 | 3 | i_hp_rsp_tag to the head vector (starved commit in the grant's cycle) |
-| (inputs) | | 3 | i_hp_rsp_tag to bnt_ord's head vector |
-| bnt_trk | 16,102 | 122 | free vector of the tracker pool |
-| bnt_csr | 1,856 | 141 | |
-| bnt_req | 1,249 | 230 | request pick |
-| bnt_rd | 2,956 | 253 | |
-| bnt_snp | 2,154 | 1,345 | |
+| bnt_ord | 6,067 | -290 | i_hp_rsp_tag to the chain head vector (starved commit in the grant's cycle) |
+| bnt_axi_in | 9,319 | -111 | i_hp_rsp_tag to a burst's commit count |
+| bnt_trk | 15,974 | -59 | free vector of the tracker pool |
+| bnt_csr | 1,856 | 39 | i_hp_rsp_tag to an event counter |
+| bnt_buf | 883 | 69 | free-slot count |
+| bnt_req | 1,249 | 134 | request pick |
+| bnt_rd | 2,956 | 322 | |
+| bnt_snp | 2,154 | 1,258 | |
+| (inputs) | | -290 | i_hp_rsp_tag to bnt_ord's head vector |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
-keep the name of their unit. Two attempts at the failing paths took the worst slack from
--267 ps to -110 ps and then to -76 ps. Two more, on bnt_ord and the round-robin arbiters, took
-it to -132 ps and then to -2 ps. The remaining miss is in the known-issues list. Placement and
-routing have not been run. The figures were measured before the old-data merge moved from
-bnt_buf into the commit queue.
+keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
+any time it has to spare there for area, so the slack timed before placement moves by
+hundreds of picoseconds between edits of unrelated logic. The last four attempts gave -132 ps,
+-2 ps (before the old-data merge moved into the commit queue), -12 ps, and -290 ps after the
+read splitter's line-address step was split into two parts. The miss is in the known-issues
+list.
 
 ## Known issues
 
