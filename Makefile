@@ -10,6 +10,7 @@ BUILD := build
 SMALL := NTRK=4 NCHAIN=2
 PYTHON ?= python3
 NPROC := $(shell nproc)
+MUTANT_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 
 # macros are cells in synthesis, and their models come from the simulation list alone
 MACROS := fakeregfile_128x64
@@ -99,11 +100,12 @@ model:
 synth:
 	$(SYNTH)
 
+# every row of the mutant table, MUTANT_JOBS mutants at once with two compile jobs each
 mutants:
-	$(PYTHON) dv/mutants/run.py --update
+	$(PYTHON) dv/mutants/run.py --update --jobs $(MUTANT_JOBS)
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --enabled dv/mutants/enabled.txt
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 check-tools:
 	@$(CHECK_FLOW_TOOLS)
