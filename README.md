@@ -90,6 +90,12 @@ as branches, runs the same seeds and list as `make test`, and prints the line an
 figures of each RTL file. A point counts as covered when any instance in any run reached it.
 Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt).
 
+`make mutants-ci` applies every row of the mutant table ([dv/mutants/](dv/mutants/README.rst))
+to a copy of the RTL and runs the tests that must catch it, half of `nproc` rows at once. The
+harness rows share one build of the harness and recompile only the model files that their
+fault changes. A run of all 30 rows took 9.6 minutes of wall time and 19 minutes of CPU time,
+at two rows at once on an 8-core machine shared with other builds.
+
 ## Measured results
 
 | figure | required | measured | make target |
@@ -102,6 +108,7 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
 | line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 98.8% of branches | `make coverage` |
+| mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 28 caught, rows 12 and 13 survive and are waived | `make mutants-ci` |
 
 Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
 
