@@ -25,24 +25,27 @@ def dependencies(depfile):
             for word in line.split(":", 1)[1].split()]
 
 
-def local_inputs(base, output):
-    """Returns the files of the build folder that an object or precompiled header was made
-    from, or None when its dependency file is missing."""
-    name = output.name
-    if name.endswith(".gch"):
-        depfile = base / (name[:-len(".gch")] + ".d")
-    else:
-        depfile = base / (name[:-len(".o")] + ".d")
+def depfile_of(output):
+    if output.suffix == ".gch":
+        return output.with_name(output.name[:-len(".gch")] + ".d")
+    return output.with_suffix(".d")
+
+
+def inputs_of(base, output):
+    """Returns the files that an object or precompiled header was made from, split into those
+    of the build folder and the others, or None when its dependency file is missing."""
+    depfile = depfile_of(output)
     if not depfile.is_file():
         return None
-    inputs = {word for word in dependencies(depfile) if not os.path.isabs(word)}
+    words = set(dependencies(depfile))
     # an object built with a precompiled header also depends on what went into it
-    for header in list(inputs):
+    for header in [word for word in words if not os.path.isabs(word)]:
         for kind in ("fast", "slow"):
             gch_deps = base / f"{header}.{kind}.d"
             if gch_deps.is_file():
-                inputs |= {word for word in dependencies(gch_deps) if not os.path.isabs(word)}
-    return inputs
+                words |= set(dependencies(gch_deps))
+    return ({word for word in words if not os.path.isabs(word)},
+            {word for word in words if os.path.isabs(word)})
 
 
 def main():
@@ -63,12 +66,16 @@ def main():
     outputs = sorted(list(args.base.glob("*.o")) + list(args.base.glob("*.gch")))
     reused = []
     for output in outputs:
-        inputs = local_inputs(args.base, output)
+        inputs = inputs_of(args.base, output)
         if inputs is None:
             continue
+        generated, shared = inputs
+        # the harness sources and Verilator's headers must not have changed since
+        built = output.stat().st_mtime_ns
         if all((args.out / name).is_file()
                and filecmp.cmp(args.base / name, args.out / name, shallow=False)
-               for name in inputs):
+               for name in generated) and \
+                all(os.path.isfile(name) and os.stat(name).st_mtime_ns <= built for name in shared):
             reused.append(output)
 
     # one time for all, later than every generated file, so make takes them as up to date
@@ -76,8 +83,7 @@ def main():
     for output in reused:
         shutil.copyfile(output, args.out / output.name)
         copies.append(args.out / output.name)
-        depfile = output.with_suffix(".d") if output.suffix == ".o" else \
-            output.with_name(output.name[:-len(".gch")] + ".d")
+        depfile = depfile_of(output)
         shutil.copyfile(depfile, args.out / depfile.name)
         copies.append(args.out / depfile.name)
     stamp = time.time_ns()
