@@ -93,8 +93,9 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 `make mutants-ci` applies every row of the mutant table ([dv/mutants/](dv/mutants/README.rst))
 to a copy of the RTL and runs the tests that must catch it, half of `nproc` rows at once. The
 harness rows share one build of the harness and recompile only the model files that their
-fault changes. A run of all 30 rows took 9.6 minutes of wall time and 19 minutes of CPU time,
-at two rows at once on an 8-core machine shared with other builds.
+fault changes. On an 8-core machine shared with other builds, a run of all 30 rows took 5.0
+minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_JOBS=2`), and
+9.6 minutes pinned to two of the cores with `NPROC=2`.
 
 ## Measured results
 
