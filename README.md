@@ -105,6 +105,13 @@ exclusions and on a cover point never hit. The test plan, with each rule of the 
 mapped to its tests and cover points, is [doc/verification.rst](doc/verification.rst).
 Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt).
 
+`make mutants-ci` applies every row of the mutant table ([dv/mutants/](dv/mutants/README.rst))
+to a copy of the RTL and runs the tests that must catch it, half of `nproc` rows at once. The
+harness rows share one build of the harness and recompile only the model files that their
+fault changes. On an 8-core machine shared with other builds, a run of all 30 rows took 5.0
+minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_JOBS=2`), and
+9.6 minutes pinned to two of the cores with `NPROC=2`.
+
 ## Measured results
 
 | figure | required | measured | make target |
@@ -119,6 +126,7 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
 | line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
+| mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 28 caught, rows 12 and 13 survive and are waived | `make mutants-ci` |
 
 Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
 
