@@ -126,7 +126,7 @@ minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_J
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
 | line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
-| mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 28 caught, rows 12 and 13 survive and are waived | `make mutants-ci` |
+| mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 
 Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
 
