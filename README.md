@@ -118,7 +118,7 @@ minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_J
 | --- | --- | --- | --- |
 | line rate, 100,000 aligned 4-16 line bursts, 16 IDs, 80-cycle home, no snoops | >= 0.93 lines/cycle | 0.999 | `make -C dv/tb full` (t_line_rate) |
 | line rate, as above with 5% of lines snooped | >= 0.80 lines/cycle | 0.939 | `make -C dv/tb full` (t_line_rate_snoop) |
-| line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.481 | `make -C dv/tb full` (t_line_rate_partial) |
+| line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.747 | `make -C dv/tb full` (t_line_rate_partial) |
 | snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 worst for MISS and INV; every answer of every test is checked against 3 and 5 | `make test` (t_snoop_wait, t_dr8) |
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
 | commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
