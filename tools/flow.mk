@@ -30,3 +30,16 @@ SYNTH = mkdir -p $(SYNTH_OUT) && \
 
 # unit testbenches in the simulator, for dv/run_tests.py --sim-cmd
 UNIT_SIM = poppy sim -f {files} --top {top} --seed {seed} +seed={seed}
+
+# layout and equivalence of each unit in $(PNR_UNITS) at the size $(PNR_SIZE), one after
+# another, then the layout figures of all; any failure fails the recipe after the figures
+EQ_BUDGET := 1800
+PNR_ENV = PNR_OUT='$(PNR_OUT)' PNR_CONFIG='$(PNR_CONFIG)' PNR_CORES='$(PNR_CORES)' \
+	FLOW_HOME='$(FLOW_HOME)' CELL_LIBS='$(CELL_LIBS)' MACRO_LIBS='$(MACRO_LIBS)' \
+	DONT_USE='$(DONT_USE)' SDC='$(SDC)' RTL_F='$(RTL_F)' RESET='$(RESET)' CLOCK='$(CLOCK)' \
+	EQ_BUDGET='$(EQ_BUDGET)'
+PNR = start=$$SECONDS; status=0; mkdir -p $(PNR_OUT); \
+	$(foreach unit,$(PNR_UNITS),$(PNR_ENV) tools/pnr/unit.sh $(unit) '$(call pnr_params,$(unit))' || status=1;) \
+	$(PYTHON) $(PNR_REPORT) $(addprefix $(PNR_OUT)/,$(PNR_UNITS)) || status=1; \
+	echo "pnr: $$((SECONDS - start)) s"; \
+	exit $$status
