@@ -3,6 +3,7 @@ SHELL := bash
 
 TOP := bnt_iocb
 RESET := i_rst_n
+CLOCK := i_clk
 RTL_F := rtl/bnt_iocb.f
 SIM_F := rtl/bnt_iocb_sim.f
 SDC := syn/bnt_iocb.sdc
@@ -26,6 +27,15 @@ CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
 MACRO_LIBS := $(LIB_DIR)/fakeregfile_128x64.lib
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# layout unit by unit at a reduced size, each unit taking the parameters it declares
+PNR_UNITS := bnt_axi_in bnt_trk bnt_req bnt_ord bnt_snp bnt_buf bnt_rd bnt_csr
+PNR_SIZE := NTRK=16 NCHAIN=4
+PNR_CONFIG := syn/pnr/config.mk
+PNR_REPORT := syn/pnr/report.py
+PNR_OUT := $(BUILD)/pnr
+PNR_CORES := 4
+pnr_params = $(strip $(foreach p,$(PNR_SIZE),$(if $(shell grep -E 'parameter +int +$(word 1,$(subst =, ,$(p)))\b' rtl/$(1).sv),$(p))))
+
 include tools/flow.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt \
@@ -33,7 +43,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waiver
 SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
 
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
-	test test-sim coverage formal elab elab-full elab-small model synth mutants mutants-ci check-tools \
+	test test-sim coverage formal elab elab-full elab-small model synth pnr mutants mutants-ci check-tools \
 	clean
 
 lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
@@ -98,6 +108,9 @@ model:
 
 synth:
 	$(SYNTH)
+
+pnr:
+	@$(PNR)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --update
