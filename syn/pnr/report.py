@@ -19,12 +19,18 @@ def metric(path, key):
     return float(values[key])
 
 
+def slack(text):
+    # a slack that rounds to -0.000 still misses
+    value = float(text)
+    return -1e-9 if value == 0 and text.startswith("-") else value
+
+
 def signoff(path):
     corners = {}
     unrouted = None
     for line in path.read_text().splitlines():
         if match := SIGNOFF_CORNER.match(line):
-            corners[match[1]] = (float(match[2]), float(match[3]))
+            corners[match[1]] = (slack(match[2]), slack(match[3]))
         elif match := SIGNOFF_UNROUTED.match(line):
             unrouted = int(match[1])
         else:
