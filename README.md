@@ -65,7 +65,7 @@ answered in a fixed three cycles. Registers are on APB.
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | directed cases written by the project |
 | `formal/` | SymbiYosys proofs of the ordering and snoop units |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, and the layout configuration and report script (`syn/pnr/`) |
 | `tools/` | make include and scripts of the in-house tool flow |
 
 ## Building and testing
@@ -133,8 +133,58 @@ placement, `make synth`:
 | bnt_snp | 2,154 | 1,254 | |
 
 Two attempts at the failing paths took the worst slack from -267 ps to -110 ps and then to
--76 ps. The remaining miss is in the known-issues list. Placement and routing have not been
-run.
+-76 ps. The remaining miss is in the known-issues list.
+
+Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
+is laid out at a reduced size or unit by unit, and the top level stays far past that at any
+size: 99,844 cells at NTRK=16 and NCHAIN=4, and 86,096 at NTRK=4 and NCHAIN=2, since most of
+its logic does not grow with the number of trackers. Each of the eight units is laid out
+alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,734 cells. The line
+buffer keeps its 128 slots and nine macros at that size, because its slot count does not
+follow NTRK. Every unit's logic is in one layout. Only the top level's own logic (the
+o_hp_active register and the gates that join event signals) is in none.
+
+The layouts stand for the full design as follows. The paths that do not depend on NTRK are
+laid out at full size: the 512-bit data paths (W staging, merge, commit queue, read return),
+the buffer macros and their ports, the AXI splitters and the 64-entry burst table, the snoop
+answer path and the APB registers. The selections across trackers have 16 inputs in place
+of 128, three levels of logic fewer: the line CAM and release pick of bnt_trk, the chain
+heads and relaxed pick of bnt_ord, the request pick of bnt_req, the merge arbiter of bnt_buf
+and the tracker lookups of bnt_rd and bnt_snp. These paths have more slack after layout than they
+would at full size, and at full size they are timed only by `make synth`. Paths between
+units are cut at the unit ports, where each side takes 30% of the period as port delay, and
+are timed as a whole only by `make synth`.
+
+The layout constraints (`syn/pnr/bnt_iocb_pnr.sdc`) have the clock and port delays of
+`make synth`, and time the reset as well, because the layout buffers its net. Every port has
+a maximum delay of 30% of the period and a minimum delay of 0. Against a propagated clock,
+that minimum makes hold repair pad each input path by the clock tree's latency. These hold
+buffers and a buffer on every port are most of the area that the units with many ports gain
+over synthesis (bnt_req, 474 um2 after synthesis). The nine macros of bnt_buf are placed by
+`syn/pnr/bnt_buf_macros.tcl` in two rows, with their pins on routing tracks and clear of the
+power straps, because the flow's macro placer left router violations at their pins.
+
+Layout of each unit at 425 MHz (2.353 ns), ASAP7 slow (WC) and fast (BC) corners, after
+detailed routing and extraction, `make pnr`:
+
+| unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bnt_axi_in | 34,734 | 6,029 | 59.2% | 285.8 | 72.6 | 623.2 | 26.7 | 0 | 0 |
+| bnt_trk | 9,877 | 1,667 | 55.9% | 536.4 | 81.8 | 745.2 | 26.6 | 0 | 0 |
+| bnt_req | 3,487 | 909 | 87.3% | 239.6 | 0.0 | 609.3 | 0.0 | 0 | 0 |
+| bnt_ord | 12,674 | 2,664 | 68.3% | 227.0 | 73.3 | 602.8 | 16.1 | 0 | 0 |
+| bnt_snp | 7,818 | 1,538 | 61.4% | 504.6 | 0.0 | 731.8 | 0.0 | 0 | 0 |
+| bnt_buf | 11,281 | 5,170 (2,528 of macros) | 59.1% | 288.9 | 79.4 | 621.7 | 24.5 | 0 | 0 |
+| bnt_rd | 11,583 | 2,207 | 59.5% | 450.1 | 80.4 | 706.7 | 17.9 | 0 | 0 |
+| bnt_csr | 8,380 | 1,276 | 52.0% | 498.8 | 69.1 | 1,091.3 | 31.9 | 0 | 0 |
+
+Every figure meets its target (no negative slack, no unrouted net, no router violation). The
+hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
+(i_oslot_idx to o_issue_old_slot, i_hp_snp_addr to o_scam_laddr), where both minimum delays
+are 0. Utilisation is the cell
+area over the core area, fill excluded. The routed netlist of each unit was proved equal to
+its RTL at the size laid out by the equivalence checker, in `make pnr`, which took 9.5
+minutes on 4 cores.
 
 ## Known issues
 
