@@ -3,6 +3,7 @@ SHELL := bash
 
 TOP := bnt_iocb
 RESET := i_rst_n
+CLOCK := i_clk
 RTL_F := rtl/bnt_iocb.f
 SIM_F := rtl/bnt_iocb_sim.f
 SDC := syn/bnt_iocb.sdc
@@ -48,6 +49,15 @@ GLS_FLATTEN = $(foreach lib,$(CELL_LIBS),read_liberty -ignore_miss_func $(lib);)
 	select -assert-none t:*_ASAP7_75t_R; check -assert; opt_clean; \
 	write_verilog -noattr $(GLS_OUT)/$(TOP)_flat.v
 
+# layout unit by unit at a reduced size, each unit taking the parameters it declares
+PNR_UNITS := bnt_axi_in bnt_trk bnt_req bnt_ord bnt_snp bnt_buf bnt_rd bnt_csr
+PNR_SIZE := NTRK=16 NCHAIN=4
+PNR_CONFIG := syn/pnr/config.mk
+PNR_REPORT := syn/pnr/report.py
+PNR_OUT := $(BUILD)/pnr
+PNR_CORES := 4
+pnr_params = $(strip $(foreach p,$(PNR_SIZE),$(if $(shell grep -E 'parameter +int +$(word 1,$(subst =, ,$(p)))\b' rtl/$(1).sv),$(p))))
+
 include tools/flow.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt \
@@ -55,8 +65,8 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waiver
 SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
 
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
-	test test-sim coverage formal elab elab-full elab-small model synth gls gls-synth gls-smoke \
-	gls-reset mutants mutants-ci check-tools clean
+	test test-sim coverage formal elab elab-full elab-small model synth pnr gls gls-synth \
+	gls-smoke gls-reset mutants mutants-ci check-tools clean
 
 lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
 
@@ -173,6 +183,10 @@ gls-reset:
 	[ $$code -eq 0 ] && [ "$${line#PASS}" != "$$line" ]
 
 # every row of the mutant table, MUTANT_JOBS mutants at once with two compile jobs each
+
+pnr:
+	@$(PNR)
+
 mutants:
 	$(PYTHON) dv/mutants/run.py --update --jobs $(MUTANT_JOBS)
 

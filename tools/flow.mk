@@ -50,3 +50,16 @@ GLS_XSIM = poppy sim $(GLS_XSIM_MODELS) $(1) --top $(2) -nospecify --timescale 1
 # per seed (--sim2-unit), and the Verilator-compatible build of the harness (--sim2-verilate)
 UNIT_SIM = poppy sim -f {files} --top {top} --seed {seed} +seed={seed}
 VERILATE_SIM = poppy verilate
+
+# layout and equivalence of each unit in $(PNR_UNITS) at the size $(PNR_SIZE), one after
+# another, then the layout figures of all; any failure fails the recipe after the figures
+EQ_BUDGET := 1800
+PNR_ENV = PNR_OUT='$(PNR_OUT)' PNR_CONFIG='$(PNR_CONFIG)' PNR_CORES='$(PNR_CORES)' \
+	FLOW_HOME='$(FLOW_HOME)' CELL_LIBS='$(CELL_LIBS)' MACRO_LIBS='$(MACRO_LIBS)' \
+	DONT_USE='$(DONT_USE)' SDC='$(SDC)' RTL_F='$(RTL_F)' RESET='$(RESET)' CLOCK='$(CLOCK)' \
+	EQ_BUDGET='$(EQ_BUDGET)'
+PNR = start=$$SECONDS; status=0; mkdir -p $(PNR_OUT); \
+	$(foreach unit,$(PNR_UNITS),$(PNR_ENV) tools/pnr/unit.sh $(unit) '$(call pnr_params,$(unit))' || status=1;) \
+	$(PYTHON) $(PNR_REPORT) $(addprefix $(PNR_OUT)/,$(PNR_UNITS)) || status=1; \
+	echo "pnr: $$((SECONDS - start)) s"; \
+	exit $$status
