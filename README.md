@@ -170,7 +170,7 @@ Placement and routing (`make pnr`) run one unit at a time, because a design past
 is laid out at a reduced size or unit by unit, and the top level stays far past that at any
 size: 99,844 cells at NTRK=16 and NCHAIN=4, and 86,096 at NTRK=4 and NCHAIN=2, since most of
 its logic does not grow with the number of trackers. Each of the eight units is laid out
-alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,734 cells. The line
+alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,403 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
 follow NTRK. Every unit's logic is in one layout. Only the top level's own logic (the
 o_hp_active register and the gates that join event signals) is in none.
@@ -199,13 +199,13 @@ detailed routing and extraction, `make pnr`:
 
 | unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bnt_axi_in | 34,734 | 6,029 | 59.2% | 285.8 | 72.6 | 623.2 | 26.7 | 0 | 0 |
-| bnt_trk | 9,877 | 1,667 | 55.9% | 536.4 | 81.8 | 745.2 | 26.6 | 0 | 0 |
-| bnt_req | 3,487 | 909 | 87.3% | 239.6 | 0.0 | 609.3 | 0.0 | 0 | 0 |
-| bnt_ord | 12,674 | 2,664 | 68.3% | 227.0 | 73.3 | 602.8 | 16.1 | 0 | 0 |
-| bnt_snp | 7,818 | 1,538 | 61.4% | 504.6 | 0.0 | 731.8 | 0.0 | 0 | 0 |
-| bnt_buf | 11,281 | 5,170 (2,528 of macros) | 59.1% | 288.9 | 79.4 | 621.7 | 24.5 | 0 | 0 |
-| bnt_rd | 11,583 | 2,207 | 59.5% | 450.1 | 80.4 | 706.7 | 17.9 | 0 | 0 |
+| bnt_axi_in | 34,403 | 6,023 | 59.2% | 261.8 | 72.9 | 614.1 | 24.2 | 0 | 0 |
+| bnt_trk | 9,800 | 1,659 | 56.2% | 505.1 | 65.5 | 730.7 | 25.8 | 0 | 0 |
+| bnt_req | 3,427 | 907 | 88.4% | 263.7 | 0.0 | 615.4 | 0.0 | 0 | 0 |
+| bnt_ord | 17,775 | 3,672 | 68.4% | 124.4 | 70.9 | 554.2 | 16.2 | 0 | 0 |
+| bnt_snp | 7,819 | 1,536 | 61.3% | 492.3 | 0.0 | 724.4 | 0.0 | 0 | 0 |
+| bnt_buf | 7,099 | 4,621 (2,528 of macros) | 61.4% | 490.3 | 92.7 | 768.1 | 16.8 | 0 | 0 |
+| bnt_rd | 11,576 | 2,204 | 59.5% | 281.8 | 81.1 | 627.9 | 20.0 | 0 | 0 |
 | bnt_csr | 8,380 | 1,276 | 52.0% | 498.8 | 69.1 | 1,091.3 | 31.9 | 0 | 0 |
 
 Every figure meets its target (no negative slack, no unrouted net, no router violation). The
@@ -213,8 +213,8 @@ hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 (i_oslot_idx to o_issue_old_slot, i_hp_snp_addr to o_scam_laddr), where both minimum delays
 are 0. Utilisation is the cell
 area over the core area, fill excluded. The routed netlist of each unit was proved equal to
-its RTL at the size laid out by the equivalence checker, in `make pnr`, which took 9.5
-minutes on 4 cores.
+its RTL at the size laid out by the equivalence checker, in `make pnr`, which took 8.3
+minutes on 6 cores.
 
 ## Known issues
 
