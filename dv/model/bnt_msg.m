@@ -37,8 +37,6 @@ type
     old: line_val_t;
     data_done: boolean;
     full: boolean;
-    merged: boolean;
-    mval: val_t;
     be_only: boolean;
     losses: loss_t;
     starved: boolean;
@@ -59,6 +57,12 @@ type
     line: line_id;
     be: array [half_id] of boolean;
     data: line_val_t;
+  end;
+
+  cq_ent_t: record
+    tag: trk_id;
+    line: line_id;
+    merged: boolean;
   end;
 
   snp_msg_t: record
@@ -82,7 +86,7 @@ type
   end;
 
   req_q_t: record cnt: qcount_t; ent: array [qidx_t] of req_msg_t; end;
-  wd_q_t: record cnt: qcount_t; ent: array [qidx_t] of wd_msg_t; end;
+  wd_q_t: record cnt: qcount_t; ent: array [qidx_t] of cq_ent_t; end;
   snp_q_t: record cnt: qcount_t; ent: array [qidx_t] of snp_msg_t; end;
   sr_q_t: record cnt: qcount_t; ent: array [qidx_t] of sr_msg_t; end;
   rsp_q_t: record cnt: qcount_t; ent: array [qidx_t] of rsp_msg_t; end;
@@ -146,7 +150,7 @@ function cready(t: trk_id): boolean;
 begin
   return trk[t].phase = P_ACT & trk[t].own = OWN_HELD & !trk[t].upg &
     trk[t].data_done & !trk[t].committed &
-    (trk[t].full | (trk[t].need_d & trk[t].old_here & trk[t].merged) | trk[t].be_only);
+    (trk[t].full | (trk[t].need_d & trk[t].old_here) | trk[t].be_only);
 end;
 
 function grant_in_flight(l: line_id): boolean;
@@ -233,7 +237,7 @@ begin
   undefine rdd_q.ent[rdd_q.cnt];
 end;
 
--- bridge commit
+-- bridge commit and commit queue
 
 procedure commit(t: trk_id);
 begin
@@ -242,19 +246,35 @@ begin
   trk[t].committed := true;
   wd_q.ent[wd_q.cnt].tag := t;
   wd_q.ent[wd_q.cnt].line := trk[t].line;
+  wd_q.ent[wd_q.cnt].merged := trk[t].need_d & trk[t].old_here & !trk[t].full &
+    !trk[t].be_only & !trk[t].starved;
+  wd_q.cnt := wd_q.cnt + 1;
+end;
+
+-- the old-data slot is read at the post, the latest point the queue may read it, so any
+-- change to a committed line's old data before its write shows
+function cq_read(e: cq_ent_t): wd_msg_t;
+var w: wd_msg_t; t: trk_id;
+begin
+  t := e.tag;
+  w.tag := t;
+  w.line := e.line;
+  if e.merged then
+    assert trk[t].old_here "old data lost before the commit queue read it";
+  end;
   for h: half_id do
     if dev_half(t, h) then
-      wd_q.ent[wd_q.cnt].be[h] := true;
-      wd_q.ent[wd_q.cnt].data[h] := dev_val(t);
-    elsif trk[t].be_only then
-      wd_q.ent[wd_q.cnt].be[h] := false;
-      wd_q.ent[wd_q.cnt].data[h] := 0;
+      w.be[h] := true;
+      w.data[h] := dev_val(t);
+    elsif e.merged then
+      w.be[h] := true;
+      w.data[h] := trk[t].old[h];
     else
-      wd_q.ent[wd_q.cnt].be[h] := true;
-      wd_q.ent[wd_q.cnt].data[h] := trk[t].mval;
+      w.be[h] := false;
+      w.data[h] := 0;
     end;
   end;
-  wd_q.cnt := wd_q.cnt + 1;
+  return w;
 end;
 
 -- home
@@ -334,6 +354,9 @@ begin
     end;
   end;
   for h: half_id do
+    if trk[t].starved & !trk[t].full & !dev_half(t, h) then
+      assert !w.be[h] "starved line written with bytes it did not write";
+    end;
     if w.be[h] then
       if !dev_half(t, h) then
         assert w.data[h] = cur[l][h] "stale merged bytes written";
@@ -440,7 +463,6 @@ begin
   trk[t].old_here := false;
   trk[t].data_done := false;
   trk[t].full := false;
-  trk[t].merged := false;
   trk[t].be_only := false;
   trk[t].losses := 0;
   trk[t].starved := false;
@@ -505,16 +527,7 @@ begin
 end;
 endruleset;
 
--- bridge: merge and commit
-
-rule "merge"
-  trk[t].phase = P_ACT & trk[t].need_d & trk[t].old_here & trk[t].data_done &
-  !trk[t].merged & !trk[t].be_only & !trk[t].committed
-==>
-begin
-  trk[t].merged := true;
-  trk[t].mval := trk[t].old[1];
-end;
+-- bridge: commit
 
 rule "commit"
   cready(t) & is_head(t)
@@ -549,7 +562,7 @@ begin
   t := rdd_q.ent[0].tag;
   assert trk[t].phase = P_ACT &
     (trk[t].own = OWN_PEND | (trk[t].own = OWN_HELD & trk[t].upg)) "GRANT_D not waiting";
-  assert !trk[t].sreq & !trk[t].merged "GRANT_D for a starved or merged line";
+  assert !trk[t].sreq "GRANT_D for a starved request";
   trk[t].own := OWN_HELD;
   trk[t].upg := false;
   trk[t].old_here := true;
@@ -599,8 +612,6 @@ begin
     assert !trk[m].sreq "starved grant lost";
     trk[m].own := (trk[m].upg ? OWN_PEND : OWN_IDLE);
     trk[m].upg := false;
-    trk[m].merged := false;
-    undefine trk[m].mval;
     trk[m].old_here := false;
     undefine trk[m].old;
     if trk[m].losses < 2 then trk[m].losses := trk[m].losses + 1; end;
@@ -628,7 +639,7 @@ rule "home accepts write"
 ==>
 var w: wd_msg_t;
 begin
-  w := wd_q.ent[0];
+  w := cq_read(wd_q.ent[0]);
   pop_wd();
   home_write(w);
 end;

@@ -37,8 +37,6 @@ type
     old_here: boolean;
     oval: val_t;
     data_done: boolean;
-    merged: boolean;
-    mval: val_t;
     be_only: boolean;
     losses: loss_t;
     starved: boolean;
@@ -100,7 +98,11 @@ var
   -- ordering
   chain_q: array [chain_id] of record cnt: 0..NTRK; ent: array [trk_id] of trk_id; end;
   head_rdy: array [chain_id] of boolean;
-  cq: record cnt: cq_cnt_t; ent: array [cq_idx_t] of trk_id; end;
+  cq: record
+    cnt: cq_cnt_t;
+    ent: array [cq_idx_t] of trk_id;
+    merged: array [cq_idx_t] of boolean;
+  end;
   resv: array [chain_id] of boolean;
 
   -- request output register
@@ -135,7 +137,7 @@ end;
 function cready(t: trk_id): boolean;
 begin
   return trk[t].act & trk[t].own = OWN_HELD & trk[t].data_done & !trk[t].committed &
-    (tfull(t) | (trk[t].need_d & trk[t].old_here & trk[t].merged) | trk[t].be_only);
+    (tfull(t) | (trk[t].need_d & trk[t].old_here) | trk[t].be_only);
 end;
 
 function has_head(c: chain_id): boolean;
@@ -183,19 +185,6 @@ begin
   return n;
 end;
 
-function merge_next(): trk_opt;
-var n: trk_opt;
-begin
-  n := NTRK;
-  for t: trk_id do
-    if n = NTRK & trk[t].act & trk[t].need_d & trk[t].old_here & trk[t].data_done &
-       !trk[t].merged & !trk[t].be_only & !trk[t].committed then
-      n := t;
-    end;
-  end;
-  return n;
-end;
-
 procedure chain_pop(c: chain_id);
 begin
   for i: trk_id do
@@ -209,6 +198,8 @@ procedure cq_push(t: trk_id);
 begin
   assert cq.cnt < CQ_DEPTH "commit queue overflow";
   cq.ent[cq.cnt] := t;
+  cq.merged[cq.cnt] := trk[t].need_d & trk[t].old_here & !tfull(t) & !trk[t].be_only &
+    !trk[t].starved;
   cq.cnt := cq.cnt + 1;
 end;
 
@@ -274,7 +265,6 @@ var
   iss: trk_opt;
   iss_op: req_op_e;
   iss_beonly: boolean;
-  mg: trk_opt;
   rereq: trk_opt;
   post: trk_opt;
   w: trk_id;
@@ -406,9 +396,6 @@ begin
     end;
   end;
 
-  -- merge copy
-  mg := merge_next();
-
   -- home accepts a snoop response
   rereq := NTRK;
   if sr_rdy then
@@ -457,8 +444,13 @@ begin
         assert seg_posted[s] "chain order: line seen before an earlier line";
       end;
     end;
-    if !tfull(w) & !trk[w].be_only then
-      assert trk[w].mval = home[l].mem "stale merged bytes written";
+    -- old-data slot read at the post, the latest point the queue may read it
+    if cq.merged[0] then
+      assert trk[w].old_here "old data lost before the commit queue read it";
+      assert trk[w].oval = home[l].mem "stale merged bytes written";
+    end;
+    if trk[w].starved & !tfull(w) then
+      assert !cq.merged[0] "starved line written with bytes it did not write";
     end;
     seg_posted[trk[w].seg] := true;
     if home[l].wbp_wait then
@@ -475,10 +467,14 @@ begin
       home[l].dir := DIR_NONE;
     end;
     for i: cq_idx_t do
-      if i + 1 < cq.cnt then cq.ent[i] := cq.ent[i + 1]; end;
+      if i + 1 < cq.cnt then
+        cq.ent[i] := cq.ent[i + 1];
+        cq.merged[i] := cq.merged[i + 1];
+      end;
     end;
     cq.cnt := cq.cnt - 1;
     undefine cq.ent[cq.cnt];
+    undefine cq.merged[cq.cnt];
   end;
 
   -- home accepts a request
@@ -560,11 +556,6 @@ begin
     trk[wseg].data_done := true;
   end;
 
-  if mg < NTRK then
-    trk[mg].merged := true;
-    trk[mg].mval := trk[mg].oval;
-  end;
-
   if rereq < NTRK then
     if trk[rereq].act then trk[rereq].rereq_wait := false; end;
   end;
@@ -572,8 +563,6 @@ begin
   if loss < NTRK then
     assert !trk[loss].sreq "starved grant lost";
     trk[loss].own := OWN_IDLE;
-    trk[loss].merged := false;
-    undefine trk[loss].mval;
     trk[loss].old_here := false;
     undefine trk[loss].oval;
     if trk[loss].losses < 2 then trk[loss].losses := trk[loss].losses + 1; end;
@@ -627,7 +616,6 @@ begin
     trk[nt].need_d := seg[nseg].part;
     trk[nt].old_here := false;
     trk[nt].data_done := false;
-    trk[nt].merged := false;
     trk[nt].be_only := false;
     trk[nt].losses := 0;
     trk[nt].starved := false;
