@@ -10,7 +10,7 @@ CC := gcc
 CFLAGS := -O2 -mcx16
 TIME_LIMIT ?= 300
 
-MODELS := bnt_msg bnt_pipe
+MODELS := bnt_msg bnt_msg_noreset bnt_pipe
 
 .PHONY: all clean
 .SECONDARY:
@@ -40,6 +40,14 @@ $(OUT):
 	mkdir -p $@
 
 $(OUT)/%.c: $(MODEL_DIR)/%.m | $(OUT)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+# the message model without its reset step, for the liveness and deadlock checks
+$(OUT)/bnt_msg_noreset.m: $(MODEL_DIR)/bnt_msg.m | $(OUT)
+	sed 's/^  RESET_STEP: true;$$/  RESET_STEP: false;/' $< > $@
+	grep -q '^  RESET_STEP: false;$$' $@
+
+$(OUT)/bnt_msg_noreset.c: $(OUT)/bnt_msg_noreset.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(OUT)/%: $(OUT)/%.c

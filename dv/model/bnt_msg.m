@@ -3,6 +3,7 @@ const
   NLINE: 2;
   QDEPTH: 2;
   AGENT_VAL: 3;
+  RESET_STEP: true;
 
 type
   trk_id: 0..NTRK-1;
@@ -705,7 +706,7 @@ endruleset;
 -- bridge reset
 
 rule "bridge reset"
-  !reset_done
+  RESET_STEP & !reset_done
 ==>
 begin
   reset_done := true;
@@ -757,5 +758,7 @@ invariant "granted old data is current"
     trk[t].old = cur[trk[t].line]
   end;
 
+-- a reset is enabled from every state until it happens and drops every write, so the
+-- liveness and deadlock checks are made by the run with RESET_STEP false
 liveness "every write posts"
-  reset_done | forall t: trk_id do trk[t].phase = P_REL end;
+  RESET_STEP | forall t: trk_id do trk[t].phase = P_REL end;
