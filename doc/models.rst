@@ -14,7 +14,11 @@ properties:
 - the bridge never returns ownership or data for a line it does not hold, and
   INV_DATA carries the granted data;
 - bytes merged from old data equal the line's current value when the home
-  writes them (a line is two halves with 2-bit values, so a stale merge shows);
+  writes them (a line is two halves with 2-bit values, so a stale merge shows),
+  and a merged line still holds the old data of its grant when the commit
+  queue reads it;
+- a starved line is written with its byte enables unless its strobes are all
+  set, so it is never merged;
 - a strict line reaches the home only after every earlier line of its chain;
 - every bridge write can still post from every reachable state (rumur
   ``liveness``, which is checked as "a state where it holds is reachable"),
@@ -24,25 +28,37 @@ properties:
 
 A message that the receiving state does not expect is an assertion failure.
 
+The bridge reset of the message model is enabled from every state until it
+happens, and it drops every write, so a reachable state in which every write
+is done always exists and no state is stuck. The message model is therefore
+run twice: with the reset step, for the safety checks, and with the reset
+step removed (``RESET_STEP`` false), for the liveness and deadlock checks as
+well. In the run with the reset the liveness property is written as true.
+
 Running
 -------
 
-``make -C dv/model`` generates C with rumur, compiles it with
-``gcc -O2 -mcx16`` into ``build/model`` (``BUILD`` overrides the build
-folder), runs both verifiers and fails when either reports an error or a
-deadlock, or runs past five minutes (``TIME_LIMIT``). It prints the state
-count and run time of each model. The models are not part of CI.
+``make model`` (``make -C dv/model``) generates C with rumur, compiles it
+with ``gcc -O2 -mcx16`` into ``build/model`` (``BUILD`` overrides the build
+folder), runs the three verifiers (``bnt_msg``, ``bnt_msg_noreset``, which is
+generated from ``bnt_msg.m``, and ``bnt_pipe``) and fails when one reports an
+error or a deadlock, or runs past five minutes (``TIME_LIMIT``). It prints the
+state count and run time of each model. The models are not part of CI.
 
-.. table:: Results (8 threads)
+.. table:: Results of make model (8 threads, shared machine at a load average
+           of 3 to 7)
 
-   ========  ==========  ======  ======
-   model     states      time    result
-   ========  ==========  ======  ======
-   bnt_msg   8,820,019   144 s   pass
-   bnt_pipe  655,313     221 s   pass
-   ========  ==========  ======  ======
+   ===============  ==========  ======  ======
+   model            states      time    result
+   ===============  ==========  ======  ======
+   bnt_msg          8,296,199   53 s    pass
+   bnt_msg_noreset  8,280,962   183 s   pass
+   bnt_pipe         640,685     153 s   pass
+   ===============  ==========  ======  ======
 
-Most of the time goes into the liveness pass, which is single-threaded.
+Most of the time goes into the liveness pass, which is single-threaded. At a
+load average above about 20 on the 8 cores the pass runs past the limit, so
+the target is run on a quiet machine.
 
 Message model
 -------------
@@ -75,8 +91,9 @@ An old-data slot can be missing at any issue: a tracker that is not its
 chain's head then waits, and a head falls back to OWN (or gives up the
 upgrade) and is written with byte enables. After a loss it re-requests once
 the home has accepted its snoop response. After two losses it follows D6. A
-snoop is answered from the tracker table, and the merge, commit and post
-steps follow the architecture.
+snoop is answered from the tracker table, and the commit and post steps follow
+the architecture. A line that needs old data is ready once it holds the
+GRANT_D data, and the commit queue merges it as it reads the line.
 
 A bridge reset can happen once, at any step. The bridge's queues and trackers
 are cleared, the home drops its messages to the bridge and parked requests,
@@ -102,20 +119,25 @@ Decisions made for the message model:
   so the progress assertion covers only grants of requests sent while starved.
 - A tracker is released when its write is accepted (unlink and pin are not
   modelled), which also ends its successor's wait.
+- The commit queue entry takes its merged bit at the commit. The old data is
+  read from the tracker when the home accepts the write, which is the latest
+  point at which the queue may read the old-data slot, so a change to a
+  committed line's old data before its write is seen.
 
 Not covered: relaxed lines, reads (RD_ONCE, pins, reads served from the
 buffer), poison, WR_STASH (a full line goes as a full WB), more than two
-trackers or lines, allocation after a bridge reset, a shared state in the
-agent, and the home's bound on accepting snoop responses and writes (the
-liveness check needs no fairness because it asks only for reachability).
+trackers or lines, allocation after a bridge reset, progress across a reset,
+a shared state in the agent, and the home's bound on accepting snoop
+responses and writes (the liveness check needs no fairness because it asks
+only for reachability).
 
 Pipeline model
 --------------
 
 The pipeline model has three trackers, two chains and two lines, and three
 segments allocated in order. Segment 0 is on line 0 and chain 0 and is not
-covered by address (OWN_D and merge). Start states place segments 1 and 2 on
-either line and either chain, both as full lines. Every rule is one clock
+covered by address (OWN_D, merged by the commit queue). Start states place
+segments 1 and 2 on either line and either chain, both as full lines. Every rule is one clock
 cycle. The environment chooses in each cycle whether a segment is allocated,
 whether the oldest unwritten segment completes its data, which waiting request
 the home grants, which owned line it snoops (also the line granted in the same
@@ -156,9 +178,9 @@ Cycle timing modelled, with every event visible in the next cycle:
    head-ready           Registered from cycle t state for the head that
                         follows this cycle's commit.
    commit queue         Depth 2, one entry reserved per chain for a starved
-                        request from issue to commit.
-   merge                In the first cycle the line is eligible. A loss in
-                        the same cycle wins and leaves the merge clear.
+                        request from issue to commit. The entry's merged bit
+                        is taken at the commit. The old-data slot is read
+                        at the post.
    release              One tracker a cycle, in the cycle after its post.
    ===================  =====================================================
 
@@ -172,10 +194,18 @@ Decisions made for the pipeline model:
   D4 is what stops a commit after a loss.
 - Commit priority is fixed by chain index. The relaxed arbiter is not
   modelled.
+- A committed tracker takes no event, so the model fills the commit queue
+  entry at the commit rather than in the next cycle, and reads the old data at
+  the post rather than at least four cycles after the commit. A snoop can
+  fall anywhere between the commit and the post.
+- The GRANT_D data is held from the cycle after the grant, and the cycle the
+  inbound write takes to reach the old-data slot is not modelled. A merged
+  line commits two cycles after its grant at the earliest.
 
 Not covered: the upgrade (D2) and strobe holes, old-data slot shortage and
 the byte-enable fallback of a non-starved line, relaxed lines, reset, reads,
-pins, poison, buffer port arbitration and aging (D5), and tracker reuse (three
+pins, poison, buffer port arbitration and aging (D5), the two buffer reads of
+a merged line and the hold register between them, and tracker reuse (three
 segments on three trackers), so the identity check is exercised only against
 a release in the linking cycle.
 
@@ -183,9 +213,10 @@ Findings
 --------
 
 Neither model found an ownership, data, order or progress violation under
-the rules of the architecture with decisions D1 to D8. Each of the rules
-below was removed in turn from a copy of a model, and the counterexample it
-gave is kept as a directed test in ``dv/tests/cases``.
+the rules of the architecture with decisions D1 to D8 and the merge on the
+commit queue's read. Each of the rules below was removed in turn from a copy
+of a model, and the counterexample it gave is kept as a case in
+``dv/tests/cases``, with the directed test named in the case.
 
 .. table:: Rules shown to be needed
 
@@ -194,15 +225,35 @@ gave is kept as a directed test in ``dv/tests/cases``.
    ==========================================  ======  ==============================
    D3, parking a request during a snoop        msg     model_upgrade_snoop
    grant applied before a same-cycle snoop     msg     model_grant_snoop_same_cycle
-   loss clears the merge                       both    model_merge_cleared_by_loss
+   loss clears old_here                        both    model_merge_cleared_by_loss
    starved grant commits in its grant cycle    both    model_starved_commit
+   a starved line is not merged                msg     model_starved_not_merged
    commit block in the snoop decision cycle    pipe    model_snoop_blocks_commit
    live cready at commit (D4)                  pipe    model_loss_then_commit
    forwarding of the allocation in stage 2     pipe    model_same_line_back_to_back
    wait flag held until CAM stage 2 decides    pipe    model_same_line_back_to_back
+   committed merged line answers WB_PEND       pipe    model_snoop_before_old_read
    ==========================================  ======  ==============================
 
+The case model_merge_cleared_by_loss covers the rule that a loss clears
+old_here. In the message model the failure is a head that loses, falls back
+to OWN for want of an old-data slot and is granted with GRANT while it still
+holds the old data of the lost grant. In the pipeline model every re-request
+is OWN_D or a starved OWN, so only the invariant on held old data fails.
+
+The starved term of the merged bit matters only in the message model, where a
+line can become starved during its upgrade and then take a GRANT_D. In the
+pipeline model a starved line never holds old data, because the loss cleared
+it and a starved line requests OWN (found by reading the model, not by a
+run).
+
+A committed line that answered a snoop with INV_DATA lost old_here before the
+commit queue read the old-data slot. The snoop was handshaken in the cycle
+the merged line committed, and its decision fell before the queue's read.
+
 With D3 in place, removing the rule that a tracker re-requests only after its
-snoop response has been accepted gave no failure in either model, because
-the home parks the early request until the answer is handled. The rule stays,
-so the bridge never depends on the home's parking.
+snoop response has been accepted gave no failure in either model (the
+message model with 11,013,575 states, and 10,998,338 without its reset step,
+the pipeline model with 672,057), because the home parks the early request
+until the answer is handled. The rule stays, so the bridge never depends on the home's
+parking.
