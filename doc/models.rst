@@ -46,13 +46,13 @@ error or a deadlock, or runs past five minutes (``TIME_LIMIT``). It prints the
 state count and run time of each model. The models are not part of CI.
 
 .. table:: Results of make model (8 threads, shared machine at a load average
-           of 3 to 7)
+           of 1 to 9)
 
    ===============  ==========  ======  ======
    model            states      time    result
    ===============  ==========  ======  ======
-   bnt_msg          8,296,199   53 s    pass
-   bnt_msg_noreset  8,280,962   183 s   pass
+   bnt_msg          8,296,199   60 s    pass
+   bnt_msg_noreset  8,280,962   164 s   pass
    bnt_pipe         640,685     153 s   pass
    ===============  ==========  ======  ======
 
