@@ -301,10 +301,10 @@ writes build/coverage/cover_points.txt and the uncovered RTL points.
      - Measured
    * - RTL lines reached, after exclusions
      - 90%
-     - 99.7% (359 of 360)
+     - 100.0% (374 of 374)
    * - RTL branches reached, after exclusions
      - 90%
-     - 99.2% (514 of 518)
+     - 99.6% (534 of 536)
    * - Cover points hit
      - every one
      - 287 of 287
@@ -314,14 +314,13 @@ Not checked
 
 * An aged merge no longer exists. A partial line is merged with its old data as the commit
   queue reads it, and AGE_LIMIT applies to R reads only, so there is no cover point for it.
-  Until that change is merged, the RTL points that make coverage does not reach are the
-  arbitration between an aged merge and an aged R read in bnt_buf (bnt_buf.sv lines 438,
-  479 and 482), a data-slot take with the free vector empty (bnt_buf.sv line 229, which
-  cannot happen while a data slot is offered only above OLD_SLOT_RESERVE free slots), and a
-  read lookup of a partial committed line in the cycle the line posts (bnt_rd.sv line 288).
+* Two branches of bnt_buf are not reached: a data-slot take in a cycle in which no new offer
+  is loaded (bnt_buf.sv line 220), and an aged R read that stays at the age limit for a
+  further cycle behind snoop data (line 310).
 * Request fairness (at most one request of every other tracker or read entry while one
-  waits) and the 2-cycle request figure are not checked by any test. They enter only through
-  the commit bound that BoundCheck measures.
+  waits) is checked only for the first read line, by t_meet_request_fair, and the 2-cycle
+  request figure by no test. Both enter otherwise only through the commit bound that
+  BoundCheck measures.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not

@@ -124,7 +124,7 @@ minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_J
 | commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 99.7% of lines, 99.2% of branches | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 
