@@ -731,9 +731,16 @@ TB_TEST(t_meet_request_fair, 400000) {
   uint64_t last_read = 0;
   uint64_t widest_gap = 0;
   uint64_t last_own = 0;
+  // the first NUM_RD read lines hold read entries and wait from the release, so no tracker
+  // may issue twice before the last of their RD_ONCE
+  std::map<int, int> tracker_issued;
+  int worst_tracker = 0;
   env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
     if (cycle < release) return;
     handshakes++;
+    if (event.op != kReqRdOnce && reads_waited < static_cast<uint64_t>(kNumReadEntries)) {
+      worst_tracker = std::max(worst_tracker, ++tracker_issued[event.tag]);
+    }
     if (event.op == kReqRdOnce) {
       if (!waiting.empty()) worst_read = std::max(worst_read, ++reads_issued[event.tag]);
       if (!first_read) first_read = handshakes;
@@ -755,6 +762,8 @@ TB_TEST(t_meet_request_fair, 400000) {
   settle(env);
   expect(env, last_own > 0, "not every waiting line requested");
   expect(env, worst_read <= 1, "a read entry issued %d RD_ONCE while a tracker waited to request", worst_read);
+  expect(env, worst_tracker <= 1, "a tracker issued %d requests before the first %d read entries had issued",
+         worst_tracker, kNumReadEntries);
   const uint64_t bound = kNumTrackers + kNumReadEntries - 1;
   expect(env, first_read > 0 && first_read <= bound + 1, "the first RD_ONCE was request %llu after the release, bound %llu",
          ull(first_read), ull(bound + 1));
