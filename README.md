@@ -84,16 +84,18 @@ of the register header and the top-level harness list (`dv/tb/tests.list`), and 
 `N passed, M failed`. The unit testbenches, among them `ord_props` and `snp_props` with the
 simulation assertions of the formal property modules, and the whole harness list run in
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
-`unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and coverage use
-Verilator alone. Tests listed in
-[dv/known_issues.txt](dv/known_issues.txt) still run and are reported, but do not fail the
-target. Other targets: `make synth` (full-size synthesis and timing), `make model` (protocol
-models, outside CI), `make -C dv/tb full` (requirement-size runs) and `make -C dv/tb sweep`
-(line rate against home latency).
-`make gls`, outside CI, synthesizes the design at 16 trackers and 4 chains with the full
-buffer, runs t_smoke on the netlist and checks in the simulator that every valid and ready,
+`unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
+coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
+run and are reported, but do not fail the target. `.ci/run` took 9 minutes of wall time and
+45 minutes of CPU time on an 8-core machine.
+
+Other targets: `make synth` (full-size synthesis and timing), `make pnr` (layout of each unit,
+below), `make model` (protocol models), `make -C dv/tb full` (requirement-size runs) and
+`make -C dv/tb sweep` (line rate against home latency), all outside CI. `make gls`, also
+outside CI, synthesizes the design at 16 trackers and 4 chains with the full buffer, runs
+t_smoke on the netlist and checks in the simulator that every valid and ready,
 `o_hp_active`, `o_irq`, `o_pready` and `o_pslverr` is known in each cycle after reset from
-unknown values (both pass, 5 to 7 minutes on the shared 8-core machine).
+unknown values (both pass, 3 to 7 minutes on a shared 8-core machine).
 
 `make coverage` rebuilds the unit testbenches and the harness under `build/coverage/` with
 Verilator's line coverage, which also counts both arms of every `if` and conditional operator
