@@ -3,7 +3,8 @@ module bnt_iocb
 #(
     parameter int NTRK = NUM_TRK,
     parameter int NCHAIN = NUM_CHAIN,
-    localparam int TW = $clog2(NTRK)
+    localparam int TW = $clog2(NTRK),
+    localparam int RD_CNT_W = $clog2(NUM_RD + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -237,6 +238,8 @@ module bnt_iocb
   logic                   rdreq_ready;
   logic    [    RD_W-1:0] rdreq_entry;
   logic    [ LADDR_W-1:0] rdreq_laddr;
+  logic    [RD_CNT_W-1:0] rdreq_queue;
+  logic                   rdreq_more;
   logic    [  NUM_RD-1:0] rd_wait;
   logic    [  SLOT_W-1:0] rd_slot        [ NUM_RD];
   logic                   rdd_valid;
@@ -425,6 +428,8 @@ module bnt_iocb
       .o_rdreq_ready   (rdreq_ready),
       .i_rdreq_entry   (rdreq_entry),
       .i_rdreq_laddr   (rdreq_laddr),
+      .i_rdreq_queue   (rdreq_queue),
+      .i_rdreq_more    (rdreq_more),
       .i_rd_wait       (rd_wait),
       .i_rd_slot       (rd_slot),
       .o_rdd_valid     (rdd_valid),
@@ -611,6 +616,8 @@ module bnt_iocb
       .i_rdreq_ready(rdreq_ready),
       .o_rdreq_entry(rdreq_entry),
       .o_rdreq_laddr(rdreq_laddr),
+      .o_rdreq_queue(rdreq_queue),
+      .o_rdreq_more (rdreq_more),
       .o_rd_wait    (rd_wait),
       .o_rd_slot    (rd_slot),
       .i_rdd_valid  (rdd_valid),

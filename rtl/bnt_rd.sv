@@ -1,8 +1,9 @@
 module bnt_rd
   import bnt_pkg::*;
 #(
-    parameter  int NTRK = NUM_TRK,
-    localparam int TW   = $clog2(NTRK)
+    parameter  int NTRK  = NUM_TRK,
+    localparam int TW    = $clog2(NTRK),
+    localparam int CNT_W = $clog2(NUM_RD + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,6 +48,8 @@ module bnt_rd
     input  logic               i_rdreq_ready,
     output logic [   RD_W-1:0] o_rdreq_entry,
     output logic [LADDR_W-1:0] o_rdreq_laddr,
+    output logic [  CNT_W-1:0] o_rdreq_queue,
+    output logic               o_rdreq_more,
     output logic [ NUM_RD-1:0] o_rd_wait,
     output logic [ SLOT_W-1:0] o_rd_slot    [NUM_RD],
     input  logic               i_rdd_valid,
@@ -58,7 +61,6 @@ module bnt_rd
     output logic o_rd_buf_ev
 );
 
-  localparam int CNT_W = $clog2(NUM_RD + 1);
   localparam logic [CNT_W-1:0] ENTRY_MAX = CNT_W'(NUM_RD);
 
   // lookups in flight between request and result
@@ -138,6 +140,8 @@ module bnt_rd
   logic       [   LADDR_W-1:0] req_laddr_r;
   logic                        req_load;
   logic                        req_go;
+  logic                        need_enter;
+  logic       [     CNT_W-1:0] need_count_r;
 
   // head read
   logic                        head_read;
@@ -255,6 +259,20 @@ module bnt_rd
   assign o_rdreq_valid = req_vld_r;
   assign o_rdreq_entry = req_entry_r;
   assign o_rdreq_laddr = req_laddr_r;
+
+  // lines waiting behind the presented one
+  assign need_enter = i_rlook_done && !hit_buf && !hit_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      need_count_r <= '0;
+    end else begin
+      need_count_r <= need_count_r + CNT_W'(need_enter) - CNT_W'(req_load);
+    end
+  end
+
+  assign o_rdreq_queue = need_count_r;
+  assign o_rdreq_more = (need_count_r != '0) && i_rslot_vld;
 
   // head of order reads the buffer
   assign out_credit = (32'(out_count) + 32'(got_vld_r)) < OUT_DEPTH;
@@ -459,6 +477,14 @@ module bnt_rd
     end
   end
 
+  a_need_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(need_count_r) == $countones(
+      need_vec
+  ));
+  a_need_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> need_count_r == '0);
+  a_need_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) need_count_r <= ENTRY_MAX);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= ENTRY_MAX);
   a_read_slots :

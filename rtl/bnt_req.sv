@@ -3,7 +3,8 @@ module bnt_req
 #(
     parameter int NTRK = NUM_TRK,
     parameter int NCHAIN = NUM_CHAIN,
-    localparam int TW = $clog2(NTRK)
+    localparam int TW = $clog2(NTRK),
+    localparam int RD_CNT_W = $clog2(NUM_RD + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,15 +39,17 @@ module bnt_req
     input  logic i_starve_ok,
 
     // reads
-    input  logic               i_rdreq_valid,
-    output logic               o_rdreq_ready,
-    input  logic [   RD_W-1:0] i_rdreq_entry,
-    input  logic [LADDR_W-1:0] i_rdreq_laddr,
-    input  logic [ NUM_RD-1:0] i_rd_wait,
-    input  logic [ SLOT_W-1:0] i_rd_slot    [NUM_RD],
-    output logic               o_rdd_valid,
-    output logic [   RD_W-1:0] o_rdd_entry,
-    output logic               o_rdd_poison,
+    input  logic                i_rdreq_valid,
+    output logic                o_rdreq_ready,
+    input  logic [    RD_W-1:0] i_rdreq_entry,
+    input  logic [ LADDR_W-1:0] i_rdreq_laddr,
+    input  logic [RD_CNT_W-1:0] i_rdreq_queue,
+    input  logic                i_rdreq_more,
+    input  logic [  NUM_RD-1:0] i_rd_wait,
+    input  logic [  SLOT_W-1:0] i_rd_slot    [NUM_RD],
+    output logic                o_rdd_valid,
+    output logic [    RD_W-1:0] o_rdd_entry,
+    output logic                o_rdd_poison,
 
     // inbound data to the buffer
     output logic              o_ind_valid,
@@ -110,6 +113,10 @@ module bnt_req
   logic    [    NREQ-1:0] gnt_vec_r;
   logic    [      TW-1:0] gnt_idx_r;
   logic                   gnt_rd_r;
+
+  // read turn
+  logic    [RD_CNT_W-1:0] turn_left_r;
+  logic                   turn_more;
 
   // issue stage
   logic    [      TW-1:0] sel;
@@ -198,7 +205,7 @@ module bnt_req
 
   // round-robin pick over trackers and the read request
   assign pick_req  = {i_rdreq_valid, trk_elig} & ~(gnt_vld_r ? gnt_vec_r : '0);
-  assign pick_load = pick_open && pick_any;
+  assign pick_load = pick_open && pick_any && !turn_more;
 
   bnt_rr_arb #(
       .N(NREQ)
@@ -220,13 +227,41 @@ module bnt_req
     if (!i_rst_n) begin
       gnt_vld_r <= 1'b0;
       gnt_vec_r <= '0;
-      gnt_idx_r <= '0;
       gnt_rd_r  <= 1'b0;
+    end else if (turn_more) begin
+      gnt_vld_r <= 1'b1;
+      gnt_vec_r <= {1'b1, NTRK'(0)};
+      gnt_rd_r  <= 1'b1;
     end else if (pick_open) begin
       gnt_vld_r <= pick_any;
       gnt_vec_r <= pick_gnt;
-      gnt_idx_r <= pick_idx[TW-1:0];
       gnt_rd_r  <= pick_gnt[NTRK];
+    end
+  end
+
+  // the tracker index is loaded on every pick, as a read pick does not use it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gnt_idx_r <= '0;
+    end else if (pick_open) begin
+      gnt_idx_r <= pick_idx[TW-1:0];
+    end
+  end
+
+  // A read turn takes the lines waiting when the read request won, one pick each, and
+  // leaves the pointer past the read request. Lines that join later are younger than those
+  // counted, so no read entry issues twice in one turn. The count is taken at every pick,
+  // off the arbiter's path, and is used only by a read pick.
+  assign turn_more = gnt_vld_r && gnt_rd_r && i_rdreq_valid && can_load && (turn_left_r != '0) &&
+      i_rdreq_more;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_left_r <= '0;
+    end else if (turn_more) begin
+      turn_left_r <= turn_left_r - 1'b1;
+    end else if (pick_open) begin
+      turn_left_r <= i_rdreq_queue;
     end
   end
 
@@ -434,6 +469,21 @@ module bnt_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt_vec_r));
   a_rdreq_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rdreq_ready |-> i_rdreq_valid);
+  a_turn_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gnt_vld_r && gnt_rd_r |-> 32'(turn_left_r) < NUM_RD);
+  a_turn_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> turn_left_r == '0);
+  a_turn_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && turn_more |=> turn_left_r == $past(
+      turn_left_r
+  ) - 1'b1);
+  a_turn_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_more |-> rd_go && pick_open);
+  a_turn_presented :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && turn_more |=> gnt_vld_r && gnt_rd_r && i_rdreq_valid);
   a_one_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_go && rd_go));
 
