@@ -347,11 +347,22 @@ needs an upgrade. The opcode follows these rules:
 Read entries offer RD_ONCE requests through rdreq. The interface requires requests to be
 issued fairly among trackers and read entries, and a request with no competition to be
 presented within 2 cycles of the first cycle in which its tracker may request. bnt_req picks
-by round robin over the trackers and the read requests and registers the pick. From the next
-cycle on the pick is checked against live state. A pick that still holds is loaded into the
-request output register once that register is free, a pick that no longer holds is dropped,
-and a new pick is made in the cycle the old one leaves. The head flags it reads come from
-bnt_ord's registered head vector.
+by round robin over the trackers and one read request bit and registers the pick. From the
+next cycle on the pick is checked against live state. A pick that still holds is loaded into
+the request output register once that register is free, a pick that no longer holds is
+dropped, and a new pick is made in the cycle the old one leaves. The head flags it reads come
+from bnt_ord's registered head vector.
+
+bnt_rd presents one read line at a time, oldest first, and keeps a registered count of the
+lines waiting behind it (rdreq queue). When the read bit wins, bnt_req starts a read turn
+that may issue every line waiting at that moment, which is the presented line and the queue
+count, so at most NUM_RD lines. After each RD_ONCE the read bit is picked again without a
+round-robin pick while the turn has lines left and bnt_rd can present another line with a
+read slot (rdreq more). The pointer stays past the read bit, so the trackers take their lap
+when the turn ends. Lines that join during a turn are younger than those counted and wait
+for the next turn. While a read line waits, every tracker thus issues at most once, and
+while a tracker waits, every read entry issues at most once. A tracker waits behind at most
+NTRK - 1 tracker requests and NUM_RD read requests, the Q term of the commit bound.
 
 Every round-robin arbiter over more than 16 requests (this one, the relaxed arbiter, the
 release pick, the merge pick and the B response pick) finds the first group of eight that
