@@ -118,7 +118,8 @@ holds the o_hp_active register.
      - rslot vld, idx, take, rfree, rbuf req, slot, gnt
      - read slots and R buffer reads
    * - bnt_rd, bnt_req
-     - rdreq valid, ready, entry, laddr, rd_wait, rd_slot, rdd valid, entry, poison
+     - rdreq valid, ready, entry, laddr, queue, more, rd_wait, rd_slot, rdd valid, entry,
+       poison
      - RD_ONCE issue and RD_DATA arrival
    * - bnt_rd to bnt_trk
      - pin, unpin

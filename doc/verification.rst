@@ -318,9 +318,10 @@ Not checked
   is loaded (bnt_buf.sv line 220), and an aged R read that stays at the age limit for a
   further cycle behind snoop data (line 310).
 * Request fairness (at most one request of every other tracker or read entry while one
-  waits) is checked only for the first read line, by t_meet_request_fair, and the 2-cycle
-  request figure by no test. Both enter otherwise only through the commit bound that
-  BoundCheck measures.
+  waits) is checked by t_meet_request_fair for read lines that wait from a release while
+  every tracker re-requests, and not with the read slots exhausted. The 2-cycle request
+  figure is checked by no test and enters only through the commit bound that BoundCheck
+  measures.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
