@@ -142,30 +142,31 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 244,379, of them 40,458 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,212 um2 |
-| worst setup slack | -290 ps (target 0, missed) |
-| total negative slack | -19.1 ns |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 38 ps to spare |
+| cells | 244,759, of them 40,469 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,198 um2 |
+| worst setup slack | -104 ps (target 0, missed) |
+| total negative slack | -1.0 ns |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 9 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_ord | 6,067 | -290 | i_hp_rsp_tag to the chain head vector (starved commit in the grant's cycle) |
-| bnt_axi_in | 9,319 | -111 | i_hp_rsp_tag to a burst's commit count |
-| bnt_trk | 15,974 | -59 | free vector of the tracker pool |
-| bnt_csr | 1,856 | 39 | i_hp_rsp_tag to an event counter |
-| bnt_buf | 883 | 69 | free-slot count |
-| bnt_req | 1,249 | 134 | request pick |
-| bnt_rd | 2,956 | 322 | |
-| bnt_snp | 2,154 | 1,258 | |
-| (inputs) | | -290 | i_hp_rsp_tag to bnt_ord's head vector |
+| bnt_csr | 1,856 | -104 | i_rready to an event counter |
+| bnt_axi_in | 9,319 | -52 | i_hp_rsp_tag to a burst's commit count |
+| bnt_ord | 6,067 | -46 | i_hp_rsp_tag to a chain's next head (starved commit in the grant's cycle) |
+| bnt_trk | 15,974 | -8 | free vector of the tracker pool |
+| bnt_req | 1,255 | 68 | request pick |
+| bnt_buf | 883 | 156 | free-slot count |
+| bnt_rd | 2,961 | 166 | |
+| bnt_snp | 2,154 | 1,359 | |
+| (inputs) | | -104 | i_rready to bnt_csr's event counter |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
 keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
 any time it has to spare there for area, so the slack timed before placement moves by
-hundreds of picoseconds between edits of unrelated logic. The last four attempts gave -132 ps,
--2 ps (before the old-data merge moved into the commit queue), -12 ps, and -290 ps after the
-read splitter's line-address step was split into two parts. The miss is in the known-issues
+hundreds of picoseconds between edits of unrelated logic. The last five runs gave -132 ps and
+-2 ps (the two structural attempts, before the old-data merge moved into the commit queue),
+-12 ps after that move, -290 ps after the read splitter's line-address step was split into
+two parts, and -104 ps after the read turns were added to the request pick. The miss is in the known-issues
 list.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
