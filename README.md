@@ -204,11 +204,11 @@ detailed routing and extraction, `make pnr`:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | bnt_axi_in | 34,403 | 6,023 | 59.2% | 261.8 | 72.9 | 614.1 | 24.2 | 0 | 0 |
 | bnt_trk | 9,800 | 1,659 | 56.2% | 505.1 | 65.5 | 730.7 | 25.8 | 0 | 0 |
-| bnt_req | 3,427 | 907 | 88.4% | 263.7 | 0.0 | 615.4 | 0.0 | 0 | 0 |
+| bnt_req | 3,479 | 912 | 87.6% | 261.8 | 0.0 | 622.0 | 0.0 | 0 | 0 |
 | bnt_ord | 17,775 | 3,672 | 68.4% | 124.4 | 70.9 | 554.2 | 16.2 | 0 | 0 |
 | bnt_snp | 7,819 | 1,536 | 61.3% | 492.3 | 0.0 | 724.4 | 0.0 | 0 | 0 |
 | bnt_buf | 7,099 | 4,621 (2,528 of macros) | 61.4% | 490.3 | 92.7 | 768.1 | 16.8 | 0 | 0 |
-| bnt_rd | 11,576 | 2,204 | 59.5% | 281.8 | 81.1 | 627.9 | 20.0 | 0 | 0 |
+| bnt_rd | 11,614 | 2,199 | 59.3% | 118.1 | 59.9 | 550.0 | 16.9 | 0 | 0 |
 | bnt_csr | 8,380 | 1,276 | 52.0% | 498.8 | 69.1 | 1,091.3 | 31.9 | 0 | 0 |
 
 Every figure meets its target (no negative slack, no unrouted net, no router violation). The
@@ -217,7 +217,8 @@ hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 are 0. Utilisation is the cell
 area over the core area, fill excluded. The routed netlist of each unit was proved equal to
 its RTL at the size laid out by the equivalence checker, in `make pnr`, which took 8.3
-minutes on 6 cores.
+minutes on 6 cores. The rows of bnt_req and bnt_rd come from a later run of those two units
+alone, after the read turns were added.
 
 ## Known issues
 
