@@ -301,10 +301,10 @@ writes build/coverage/cover_points.txt and the uncovered RTL points.
      - Measured
    * - RTL lines reached, after exclusions
      - 90%
-     - 100.0% (374 of 374)
+     - 100.0% (381 of 381)
    * - RTL branches reached, after exclusions
      - 90%
-     - 99.6% (534 of 536)
+     - 99.6% (540 of 542)
    * - Cover points hit
      - every one
      - 287 of 287

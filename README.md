@@ -86,8 +86,8 @@ simulation assertions of the formal property modules, and the whole harness list
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
-run and are reported, but do not fail the target. `.ci/run` took 9 minutes of wall time and
-45 minutes of CPU time on an 8-core machine.
+run and are reported, but do not fail the target. `.ci/run` took 10.5 minutes of wall time and
+49 minutes of CPU time on an 8-core machine.
 
 Other targets: `make synth` (full-size synthesis and timing), `make pnr` (layout of each unit,
 below), `make model` (protocol models), `make -C dv/tb full` (requirement-size runs) and
