@@ -97,8 +97,11 @@ holds the o_hp_active register.
      - head, starve_ok, starve_take, grant
      - chain heads and starved commit-queue reservations
    * - bnt_snp to bnt_trk, bnt_req
-     - loss, rereq
-     - ownership lost, response handshaken
+     - loss
+     - ownership lost
+   * - bnt_snp to bnt_trk
+     - rereq
+     - loss response handshaken
    * - bnt_snp to bnt_ord
      - snp_blk
      - commit block in the decision cycle
@@ -242,7 +245,8 @@ cycle.
      - bnt_req
      - bnt_trk, bnt_ord
      - The handshake cycle of a GRANT or GRANT_D. own goes to HELD and upg to 0. With data,
-       old_here is set and opoison takes the message's poison.
+       old_here is set and opoison takes the message's poison. bnt_ord takes the GRANT event
+       only, for a starved head.
    * - loss
      - bnt_snp
      - bnt_trk, bnt_req
@@ -298,17 +302,21 @@ The request port serves allocation lookups and read lookups. An allocation looku
 line's tail, the youngest active tracker of the same line, including allocations that are
 still inside the CAM's stages. The new tracker becomes the tail, takes the old tail as its
 predecessor and sets wait_pred. The link is checked against the predecessor's identity when
-it is made, so a predecessor released during the lookup is not waited on. A read lookup
-(i_rlook_valid, i_rlook_laddr) returns its result two cycles later on o_rlook_done,
-o_rlook_hit and o_rlook_idx, where idx is the line's tracker that is not waiting for a
-predecessor.
+it is made, so a predecessor released during the lookup is not waited on. Allocation has the
+request port first, and a read lookup that has waited three cycles takes it ahead of
+allocation. A read lookup (i_rlook_valid, i_rlook_laddr) returns its result two cycles later
+on o_rlook_done, o_rlook_hit and o_rlook_idx, where idx is the line's tracker that is not
+waiting for a predecessor.
 
 Write path
 ==========
 
 AW acceptance maps the ID to a chain and enters the burst in the burst table. The splitter
 then issues one segment a cycle, with no dead cycle between bursts, and every segment
-allocates a tracker. The segment carries the line address, chain, burst, relaxed bit,
+allocates a tracker. The splitter steps the line address in two parts, the low 12 bits and
+the rest, and takes the increment of the upper part from a register that lags by one cycle.
+A step that carries into the upper part right after the burst was loaded therefore waits one
+cycle. The segment carries the line address, chain, burst, relaxed bit,
 resolved stash and core, the covered flag and the last flag.
 
 A data slot is taken from the pool at a segment's first W beat. The beats of a segment merge
@@ -341,7 +349,8 @@ needs an upgrade. The opcode follows these rules:
 * A line that needs old data and cannot have an old-data slot requests OWN, or gives up its
   upgrade, once it is its chain's head. It is marked be_only.
 * A starved line requests only while it is its chain's head (o_head) and its data is written,
-  always with OWN, and only when bnt_ord offers it a commit-queue entry (o_starve_ok). The
+  always with OWN, only while no other starved request of its chain is outstanding, and only
+  when bnt_ord offers it a commit-queue entry (o_starve_ok). The
   issue takes that entry (o_starve_take). It is written as WB with byte enables unless its
   mask is full.
 
@@ -366,7 +375,7 @@ while a tracker waits, every read entry issues at most once. A tracker waits beh
 NTRK - 1 tracker requests and NUM_RD read requests, the Q term of the commit bound.
 
 Every round-robin arbiter over more than 16 requests (this one, the relaxed arbiter, the
-release pick, the merge pick and the B response pick) finds the first group of eight that
+release pick and the B response pick) finds the first group of eight that
 holds a request above the pointer, then the first request in that group. The grants follow
 the order of one flat round robin, and each late select drives one group of eight or the
 vector of groups instead of every request.
@@ -455,8 +464,9 @@ line commits no earlier than that cycle and the queue reads the slot at least fo
 after the commit, so the read always finds the new data. A GRANT_D whose tag has no OWN_D
 outstanding writes nothing.
 
-A head cuts through when it is ready as its segment is written and no committed line is
-waiting to post. The queue counts a line from its commit to its post, so a merged line
+A head cuts through when it holds ownership with no upgrade outstanding as its segment is
+written with all 64 strobes set, no snoop blocks it, and no committed line is waiting to
+post. The queue counts a line from its commit to its post, so a merged line
 between its two reads also holds a cut-through back. It commits in the wseg handshake cycle,
 and its write-data message is built from the segment's data on the wseg bus through a
 bypass, while the buffer is written in parallel. This keeps the stash request within 4
@@ -487,11 +497,11 @@ A snoop never touches the request side. It takes the same three cycles for every
        never refused.
    * - t+2
      - response
-     - The buffer data arrives, and the response register is loaded with opcode, tag, data
-       and poison.
+     - The buffer data arrives, and the answer is written into the response queue with
+       opcode, tag, data and poison.
    * - t+3
      - output
-     - o_hp_sr_valid is high when the response register was free.
+     - o_hp_sr_valid is high when no earlier answer was left in the response queue.
 
 .. list-table:: Snoop rules in the decision cycle
    :header-rows: 1
@@ -513,10 +523,11 @@ A snoop never touches the request side. It takes the same three cycles for every
      - WB_PEND
      - unchanged
 
-When the response register is still held by an earlier answer, the new answer waits in a
-response queue behind it. o_hp_snp_ready is a credit, so the snoops in the pipeline and the
-queue never overflow it. The queue's depth is left to bnt_snp's design. The rereq event
-follows the handshake of an INV or INV_DATA response.
+The head of the response queue drives the snoop response channel, so an answer that finds an
+earlier one still waiting is queued behind it. The queue has four entries. o_hp_snp_ready is
+a credit, high while fewer than four snoops are in the decision and response stages and the
+queue together, so the queue never overflows. The rereq event follows the handshake of an INV
+or INV_DATA response.
 
 Line buffer
 ===========
@@ -535,8 +546,9 @@ Slots are taken from one free pool under these rules:
   hold their data can always take an old-data slot.
 * An old-data slot is taken when an OWN_D is issued (o_oslot). It is offered while more than
   five slots are free, counting the three offers, so its pick never meets another offer's.
-* A read slot is taken when an RD_ONCE is issued (o_rslot), and at most NUM_RD slots are held
-  by reads. A read slot, like a data slot, leaves OLD_SLOT_RESERVE slots free.
+* A read slot is taken when bnt_rd loads a line into its RD_ONCE request register (o_rslot),
+  and at most NUM_RD slots are held by reads. A read slot is offered only while more than
+  OLD_SLOT_RESERVE + 2 slots are free.
 * Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a
   read slot.
 
@@ -573,13 +585,15 @@ Reads
 
 bnt_axi_in records, at each AR handshake, the AW bursts already accepted on the same ID,
 counting an AW of the same cycle. The read waits until all of them have committed and is then
-split into read lines for bnt_rd, in AR order.
+split into read lines for bnt_rd, in AR order, by a second instance of the write path's
+splitter.
 
-bnt_rd looks each line up on the CAM's request port. A hit on a committed, unposted tracker
+Every read line takes a read entry when bnt_rd accepts it, and bnt_rd looks the line up on
+the CAM's request port. A hit on a committed, unposted tracker
 whose 64 bytes were all written by the device (full) is copied from the buffer, and the
 tracker is pinned until the copy is read. A hit on a committed, unposted tracker that does
-not hold the whole line waits until it posts. Every other line takes a read slot and a read
-entry and sends RD_ONCE. bnt_rd tells bnt_req which entries wait for RD_DATA (rd_wait) and
+not hold the whole line waits until it posts. Every other line takes a read slot and sends
+RD_ONCE. bnt_rd tells bnt_req which entries wait for RD_DATA (rd_wait) and
 where their slots are (rd_slot). Read data returns to bnt_axi_in in AR order on rdat, with
 poison, and bnt_axi_in builds the R beats. A read takes a slot only after its same-ID wait
 ends, so reads never hold slots that older writes need.
