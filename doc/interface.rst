@@ -931,31 +931,39 @@ home latency L of 80 cycles:
      - 0.80 lines per cycle
 
 A line holds its tracker for about L + 12 cycles, so by Little's law the trackers needed are
-the rate times (L + 12). The table below is computed from that formula. The measured sweep
-from the harness is to follow.
+the rate times (L + 12). The first two columns below are computed from that formula. The
+last column is the line rate measured by ``make -C dv/tb sweep``, which runs t_line_rate
+(seed 1) over 20,000 lines of aligned 4 to 16 line bursts on 16 IDs with no snoops at each
+home latency.
 
-.. list-table:: Trackers needed at 0.93 lines per cycle (computed)
+.. list-table:: Trackers needed at 0.93 lines per cycle (computed) and the measured line rate
    :header-rows: 1
-   :widths: 25 35 40
+   :widths: 16 22 32 30
 
    * - Home latency L
      - Trackers needed
      - Rate that 128 trackers carry
+     - Measured line rate (make -C dv/tb sweep)
    * - 20
      - 30
      - 1.00 (one line per cycle)
+     - 0.998
    * - 40
      - 49
      - 1.00
+     - 0.997
    * - 80
      - 86
      - 1.00
+     - 0.995
    * - 120
      - 123
      - 0.97
+     - 0.942
    * - 160
      - 160
      - 0.74
+     - 0.727
 
 .. list-table:: Snoop answer latency, from the snoop's handshake to o_hp_sr_valid
    :header-rows: 1
