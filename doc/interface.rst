@@ -1028,6 +1028,55 @@ wait states. o_pready is high in every cycle outside reset, so every access phas
 in its cycle, with o_prdata and o_pslverr valid in that cycle. PADDR[1:0] is ignored. A write
 changes only the byte lanes whose PSTRB bit is set. Reserved bits read 0 and ignore writes.
 
+.. list-table:: APB and interrupt signals
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - i_psel, i_penable
+     - in
+     - 1
+     - APB select and enable
+   * - i_pwrite
+     - in
+     - 1
+     - write access
+   * - i_paddr
+     - in
+     - 12
+     - byte address
+   * - i_pwdata
+     - in
+     - 32
+     - write data
+   * - i_pstrb
+     - in
+     - 4
+     - write byte strobes
+   * - i_pprot
+     - in
+     - 3
+     - ignored
+   * - o_pready
+     - out
+     - 1
+     - access complete
+   * - o_prdata
+     - out
+     - 32
+     - read data
+   * - o_pslverr
+     - out
+     - 1
+     - access error
+   * - o_irq
+     - out
+     - 1
+     - interrupt, described below
+
 An access to an offset that is not in the map completes with PSLVERR = 1, reads 0 and changes
 nothing. A write to a read-only register is ignored and completes with PSLVERR = 0. Every
 other access completes with PSLVERR = 0.
