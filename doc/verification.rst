@@ -60,7 +60,8 @@ Checks
    * - make model
      - make model (outside CI)
      - One owner per line, no data supplied for a line not held, INV_DATA data, merge
-       values, strict order, and that every write can still post, over two trackers.
+       values, strict order, and that every write can still post, over two trackers in the
+       message model and three in the pipeline model.
 
 Harness tests
 =============
@@ -82,6 +83,10 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
      - Aligned 4 to 16 line bursts on 16 IDs, without and with 5% of lines snooped, over
        20,000 lines (100,000 in ``make -C dv/tb full``). The line rate is checked against
        0.93 and 0.80 lines a cycle.
+   * - t_line_rate_partial
+     - Unaligned packets of 1 to 16 lines on 16 IDs, each followed by a 16-byte descriptor,
+       over 3,000 lines (100,000 in ``make -C dv/tb full``). The rate is reported, with no
+       target.
    * - t_stash_cut, t_dr10, t_sr5
      - Cut-through lines, stashed and not. Write data within 4 cycles of the last W beat.
    * - t_snoop_wait
@@ -92,6 +97,14 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
    * - t_reads
      - RD_ONCE, same-ID waits, buffer hits, the partial committed line, R order across IDs,
        narrow reads, and more than 16 read lines against a slow home.
+   * - t_reads_pinned (2 seeds)
+     - Reads on the writing ID served from committed lines whose write data is held, two
+       reads of one line, lines posted while reads still hold them, then every tracker
+       needed again.
+   * - t_reads_poison
+     - Poisoned RD_DATA waiting behind a slow R channel, and poisoned writes copied from the
+       buffer, while other reads take read slots. Every beat of a poisoned line must end
+       SLVERR.
    * - t_random (8 seeds, and one at --full size)
      - Random bursts of every type, size, alignment and length, reads, snoops, stash
        windows and backpressure on every channel.
@@ -105,6 +118,9 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
      - A starved head while every tracker is busy, with the commit bound checked.
    * - t_corner_reset_owned
      - Reset while the bridge holds lines, then traffic from the first cycle after reset.
+   * - t_reset_first_access (2 seeds)
+     - Resets under traffic, with AW, W, AR, an APB access and a snoop presented in the first
+       cycle after each.
    * - t_regs
      - Reset values, read-write fields, strobes, unmapped and read-only offsets, stash
        windows, counters against port events, the held high word, interrupts, CNT_CLR and
@@ -114,6 +130,18 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        review document.
    * - t_model_* (7 tests)
      - The counterexamples of the protocol models, replayed at the ports.
+   * - t_meet_read_other_id, t_meet_aw_ar_same_cycle, t_meet_snoop_posted,
+       t_meet_pinned_snoop, t_meet_starved_same_line, t_meet_grant_pair
+     - Rows of Where requests meet: a read on another ID while the bridge holds the line, AW
+       and AR of one line in one cycle, a snoop swept across a line's write-data handshake,
+       a snoop of lines held by reads, two starved trackers of one line, and GRANT with
+       GRANT_D in one cycle.
+   * - t_meet_request_fair
+     - Trackers that re-request after every loss and reads ready at once, behind a held
+       request channel. No tracker may issue twice while a read entry waits.
+   * - t_merge_read_held, t_merge_starved_upgrade
+     - A read on the same ID right after a merged line commits, with write data held off,
+       and a line starved during its upgrade that must be written with its byte enables.
    * - t_cover_chains
      - On each of 16 IDs at once, a clean line, a line snooped once after its grant and a
        hammered line, with W held back, so that every chain commits lines with 0, 1 and 2
@@ -328,5 +356,9 @@ Not checked
   reached.
 * The home obligations are assumptions. The harness home keeps them and does not test the
   bridge against a home that breaks them.
-* The harness and the unit testbenches run in Verilator only.
-* Placement, routing and a gate-level run are not built.
+* Coverage, ``make -C dv/tb full`` and ``make -C dv/tb sweep`` run in Verilator only. The
+  unit testbenches and the harness list of ``make test`` run in Verilator and in the second
+  simulator.
+* Placement and routing (``make pnr``) lay out each unit alone at NTRK = 16 and NCHAIN = 4.
+  The gate-level run (``make gls``) runs t_smoke alone on the synthesized netlist at that
+  size, not on a routed one.
