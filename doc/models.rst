@@ -9,18 +9,18 @@ pipeline, commit selection and the commit queue one clock cycle per rule.
 Both run at the smallest size at which requests collide and check the same
 properties:
 
-- a line has at most one owner, and the bridge has at most one request or
-  owned line per line address;
-- the bridge never returns ownership or data for a line it does not hold, and
-  INV_DATA carries the granted data;
-- bytes merged from old data equal the line's current value when the home
+- A line has at most one owner, and the bridge has at most one request or
+  owned line per line address.
+- The bridge never returns ownership or data for a line it does not hold, and
+  INV_DATA carries the granted data.
+- Bytes merged from old data equal the line's current value when the home
   writes them (a line is two halves with 2-bit values, so a stale merge shows),
   and a merged line still holds the old data of its grant when the commit
-  queue reads it;
-- a starved line is written with its byte enables unless its strobes are all
-  set, so it is never merged;
-- a strict line reaches the home only after every earlier line of its chain;
-- every bridge write can still post from every reachable state (rumur
+  queue reads it.
+- A starved line is written with its byte enables unless its strobes are all
+  set, so it is never merged.
+- A strict line reaches the home only after every earlier line of its chain.
+- Every bridge write can still post from every reachable state (rumur
   ``liveness``, which is checked as "a state where it holds is reachable"),
   a deadlock check (``--deadlock-detection stuck``), and a bounded-progress
   assertion that the grant of a starved request is never lost, so a tracker
@@ -65,7 +65,7 @@ Message model
 
 The bridge has two trackers. Start states choose whether they share a line
 and whether they share a chain, and the kind of each line: covered with a
-full mask, covered with strobe holes (upgrade, D2), or not covered (OWN_D).
+full mask, covered with strobe holes (upgrade, DR5), or not covered (OWN_D).
 The older tracker is allocated first and the younger at any later step,
 linked behind the older one when their line is the same. The segment data is
 written at any step. Tracker 0 writes value 1 and tracker 1 writes value 2 into
@@ -75,7 +75,7 @@ writes 3.
 The home keeps a directory (none, bridge or agent) and memory per line. It
 handles a message when it accepts it, which keeps a line's messages in
 acceptance order across the request, write-data and snoop-response channels.
-The one exception is D3: a request accepted while a snoop of the bridge is
+The one exception is SR1. A request accepted while a snoop of the bridge is
 open on its line is parked and handled after the snoop's answer. A GRANT goes
 on the response channel and a GRANT_D with memory's value on the read-data
 channel. The caching agent is folded into the home. It requests ownership or a
@@ -86,11 +86,11 @@ after the bridge's write, or the write that completes a WB_PEND (before or
 after the WB_PEND). A snoop of the agent is atomic.
 
 The bridge issues OWN for a covered line as soon as it is allocated and its
-predecessor has released (D1), OWN_D otherwise, and the upgrade OWN_D of D2.
-An old-data slot can be missing at any issue: a tracker that is not its
+predecessor has released (SR5), OWN_D otherwise, and the upgrade OWN_D of DR5.
+An old-data slot can be missing at any issue. A tracker that is not its
 chain's head then waits, and a head falls back to OWN (or gives up the
 upgrade) and is written with byte enables. After a loss it re-requests once
-the home has accepted its snoop response. After two losses it follows D6. A
+the home has accepted its snoop response. After two losses it follows DR4. A
 snoop is answered from the tracker table, and the commit and post steps follow
 the architecture. A line that needs old data is ready once it holds the
 GRANT_D data, and the commit queue merges it as it reads the line.
@@ -113,8 +113,8 @@ Decisions made for the message model:
 - A snoop that finds the tracker pending or idle, or finds no tracker,
   answers MISS. The home accepts a MISS only when it has accepted the
   bridge's write during the snoop or the directory does not name the bridge.
-- A loss while the upgrade OWN_D is outstanding leaves the tracker pending;
-  the GRANT_D that follows is accepted in that state. A tracker that becomes
+- A loss while the upgrade OWN_D is outstanding leaves the tracker pending,
+  and the GRANT_D that follows is accepted in that state. A tracker that becomes
   starved while such a request is outstanding can lose that grant once more,
   so the progress assertion covers only grants of requests sent while starved.
 - A tracker is released when its write is accepted (unlink and pin are not
@@ -142,7 +142,7 @@ cycle. The environment chooses in each cycle whether a segment is allocated,
 whether the oldest unwritten segment completes its data, which waiting request
 the home grants, which owned line it snoops (also the line granted in the same
 cycle), and whether the home accepts the request, the snoop response and the
-write data. The home parks requests while a snoop of the line is open (D3).
+write data. The home parks requests while a snoop of the line is open (SR1).
 When the home finishes a snoop the agent changes the line's upper half and
 gives the line back.
 
@@ -170,11 +170,11 @@ Cycle timing modelled, with every event visible in the next cycle:
                         t+3. Snoop ready is a credit of 2 covering the
                         pipeline and the response queue.
    commit, cycle t      One per cycle, in this order: the grant of a starved
-                        request (D6) in its grant cycle, the cut-through of
+                        request (DR4) in its grant cycle, the cut-through of
                         a ready head on its last beat with an empty commit
                         queue, then chain heads with the registered
                         head-ready flag and live cready and no commit block
-                        (D4).
+                        (SR2).
    head-ready           Registered from cycle t state for the head that
                         follows this cycle's commit.
    commit queue         Depth 2, one entry reserved per chain for a starved
@@ -191,7 +191,7 @@ Decisions made for the pipeline model:
   the link is known.
 - The head-ready flag is computed from the current cycle's state, not from
   the next state, so it can be one cycle stale, and the live cready check of
-  D4 is what stops a commit after a loss.
+  SR2 is what stops a commit after a loss.
 - Commit priority is fixed by chain index. The relaxed arbiter is not
   modelled.
 - A committed tracker takes no event, so the model fills the commit queue
@@ -202,9 +202,9 @@ Decisions made for the pipeline model:
   inbound write takes to reach the old-data slot is not modelled. A merged
   line commits two cycles after its grant at the earliest.
 
-Not covered: the upgrade (D2) and strobe holes, old-data slot shortage and
+Not covered: the upgrade (DR5) and strobe holes, old-data slot shortage and
 the byte-enable fallback of a non-starved line, relaxed lines, reset, reads,
-pins, poison, buffer port arbitration and aging (D5), the two buffer reads of
+pins, poison, buffer port arbitration and aging (SR3), the two buffer reads of
 a merged line and the hold register between them, and tracker reuse (three
 segments on three trackers), so the identity check is exercised only against
 a release in the linking cycle.
@@ -213,23 +213,25 @@ Findings
 --------
 
 Neither model found an ownership, data, order or progress violation under
-the rules of the architecture with decisions D1 to D8 and the merge on the
-commit queue's read. Each of the rules below was removed in turn from a copy
-of a model, and the counterexample it gave is kept as a case in
-``dv/tests/cases``, with the directed test named in the case.
+the rules of the architecture, with the fixes of the design review and the
+merge on the commit queue's read. Each of the rules below was removed in turn
+from a copy of a model, and the counterexample it gave is kept as a case in
+``dv/tests/cases``. The directed test of a case is the harness test of the same name with the prefix ``t_``,
+except for model_starved_not_merged, which t_merge_starved_upgrade runs, and
+model_snoop_before_old_read, which t_model_loss_then_commit runs.
 
 .. table:: Rules shown to be needed
 
    ==========================================  ======  ==============================
-   rule removed                                model   counterexample test
+   rule removed                                model   case
    ==========================================  ======  ==============================
-   D3, parking a request during a snoop        msg     model_upgrade_snoop
+   SR1, parking a request during a snoop       msg     model_upgrade_snoop
    grant applied before a same-cycle snoop     msg     model_grant_snoop_same_cycle
    loss clears old_here                        both    model_merge_cleared_by_loss
    starved grant commits in its grant cycle    both    model_starved_commit
    a starved line is not merged                msg     model_starved_not_merged
    commit block in the snoop decision cycle    pipe    model_snoop_blocks_commit
-   live cready at commit (D4)                  pipe    model_loss_then_commit
+   live cready at commit (SR2)                 pipe    model_loss_then_commit
    forwarding of the allocation in stage 2     pipe    model_same_line_back_to_back
    wait flag held until CAM stage 2 decides    pipe    model_same_line_back_to_back
    committed merged line answers WB_PEND       pipe    model_snoop_before_old_read
@@ -251,7 +253,7 @@ A committed line that answered a snoop with INV_DATA lost old_here before the
 commit queue read the old-data slot. The snoop was handshaken in the cycle
 the merged line committed, and its decision fell before the queue's read.
 
-With D3 in place, removing the rule that a tracker re-requests only after its
+With SR1 in place, removing the rule that a tracker re-requests only after its
 snoop response has been accepted gave no failure in either model (the
 message model with 11,013,575 states, and 10,998,338 without its reset step,
 the pipeline model with 672,057), because the home parks the early request
