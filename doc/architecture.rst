@@ -313,18 +313,19 @@ Write path
 
 AW acceptance maps the ID to a chain and enters the burst in the burst table. The splitter
 then issues one segment a cycle, with no dead cycle between bursts, and every segment
-allocates a tracker. The splitter steps the line address in two parts, the low 12 bits and
-the rest, and takes the increment of the upper part from a register that lags by one cycle.
-A step that carries into the upper part right after the burst was loaded therefore waits one
-cycle. The segment carries the line address, chain, burst, relaxed bit,
-resolved stash and core, the covered flag and the last flag.
+allocates a tracker. The segment carries the line address, chain, burst, relaxed bit,
+resolved stash and core, the covered flag and the last flag. An AW queue of two entries lies
+between AW acceptance and the splitter. The splitter steps the line address in two parts, the
+low 12 bits and the rest, and takes the increment of the upper part from a register that
+lags by one cycle. A step that carries into the upper part right after the burst was loaded
+therefore waits one cycle.
 
 A data slot is taken from the pool at a segment's first W beat. The beats of a segment merge
 in a staging register, byte by byte under their strobes, and the segment is written to its
 slot once, at its end, with its byte mask and poison. That write is the wseg handshake and
-sets data_done. At line rate the buffer's write port carries one segment a cycle. The depth of
-the W input path and the way beats that lead their AW are held are left to bnt_axi_in's
-design.
+sets data_done. At line rate the buffer's write port carries one segment a cycle. The W path
+queues the allocated segments in order, NTRK entries deep, and takes a W beat only once its
+segment has a tracker, so beats that lead their AW wait at the port.
 
 bnt_axi_in counts commits and posts per burst. It sends B once every line of a burst has
 posted, in AW order per ID, with SLVERR when a W beat of the burst was poisoned. A burst's
@@ -586,7 +587,8 @@ Reads
 bnt_axi_in records, at each AR handshake, the AW bursts already accepted on the same ID,
 counting an AW of the same cycle. The read waits until all of them have committed and is then
 split into read lines for bnt_rd, in AR order, by a second instance of the write path's
-splitter.
+splitter. bnt_axi_in holds up to four ARs, and a queue of 2 NUM_RD read lines keeps the beat
+count of each line for the R beats.
 
 Every read line takes a read entry when bnt_rd accepts it, and bnt_rd looks the line up on
 the CAM's request port. A hit on a committed, unposted tracker
