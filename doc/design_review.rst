@@ -6,9 +6,9 @@ The architecture was checked against the requirements by working concrete cases 
 (operations that meet on the same state, full queues, errors and resets in mid-operation)
 and by recomputing its budgets. Every row below is a fault that was shown with a failing
 case, and its fix is part of the design. Rows DR1 to DR11 come from the check of the first
-plan, rows SR1 to SR6 from a second check of the revised plan, and rows MR1 to MR11 from a
-check of the change that merges a partial line with its old data as the commit queue reads
-it, in place of a merge copy in the buffer. Where a later fix replaced an earlier one, the row
+architecture, rows SR1 to SR6 from a second check of the revised architecture, and rows MR1
+to MR11 from a check of the change that merges a partial line with its old data as the
+commit queue reads it, in place of a merge copy in the buffer. Where a later fix replaced an earlier one, the row
 gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
@@ -33,7 +33,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A tail flag per line, with a new tracker linked to the tail only. The CAM forwards
        allocations still in its stages. The predecessor's identity is checked when the link
        is made. An assertion allows at most one tracker per line requesting or owning.
-     - t_dr1 and the tracker unit testbench (pass, make test); make model (passes)
+     - t_dr1 and the tracker unit testbench (pass, make test). make model (passes)
    * - DR2
      - A snoop looks a line up and the line commits before the snoop decides, yet the snoop
        answers INV, so the agent takes the line and the queued WB overwrites it. A snoop
@@ -42,7 +42,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - critical
      - The decision stage reads live tracker state with a same-cycle grant applied first. A
        snoop hit blocks that tracker's commit in the decision cycle.
-     - t_dr2 (passes, make test); make model (passes)
+     - t_dr2 (passes, make test). make model (passes)
    * - DR3
      - The home accepts an INV after the bridge's re-request for the same line, grants the
        line while its directory still names the bridge, and then gives it to the agent, so
@@ -53,7 +53,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
        line's messages across the request, write-data and snoop-response channels, and a
        WB_PEND is completed by the write in either order. A line posted before the snoop
        decides answers MISS.
-     - t_dr3 (passes, make test); make model (passes)
+     - t_dr3 (passes, make test). make model (passes)
    * - DR4
      - A partial line loses ownership after its merge, an agent writes other bytes, and the
        line commits its stale merged bytes over them after the next grant. Under a hammering
@@ -64,7 +64,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
        grant. A starved line requests OWN and is written as WB with byte enables unless its
        mask is full. It has a reserved commit-queue entry and commits in
        its grant's cycle, so a snoop in that cycle answers WB_PEND.
-     - t_dr4 (passes, make test); make model (passes)
+     - t_dr4 (passes, make test). make model (passes)
    * - DR5
      - A 100-byte packet at 0x1000 in two full-width beats. The second line is covered by
        address, takes OWN and then has strobe holes, so every packet tail is written as a
@@ -106,7 +106,8 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A registered head-ready flag and a prefetched next head per chain, a 16-way strict
        arbiter, and a separate pipelined arbiter for relaxed lines used when no head is
        ready.
-     - t_dr9 (passes, make test); timing in make synth
+     - t_dr9 (passes, make test). make synth still misses 425 MHz before placement, as listed
+       in the known issues.
    * - DR10
      - The last beat, buffer write, commit, buffer read, macro output and registered
        WR_STASH take 5 cycles against 4, and every port conflict adds one.
@@ -133,7 +134,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - critical
      - The home holds a request accepted while a snoop of the bridge is open on the same line
        until the snoop's answer is handled, and the answer may pass the request.
-     - t_sr1 (passes, make test); make model (passes)
+     - t_sr1 (passes, make test). make model (passes)
    * - SR2
      - Commit selection uses a registered ready flag. A loss in cycle t clears the tracker's
        ownership, but the flag still shows it ready in cycle t+1, so the line commits without
@@ -142,7 +143,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A tracker commits in a cycle only if its live ready signal is set and no snoop blocks
        it in that cycle, except a starved line in its grant's cycle. A loss clears the ready
        signal from the next cycle.
-     - t_sr2 (passes, make test); make model (passes)
+     - t_sr2 (passes, make test). make model (passes)
    * - SR3
      - Under continuous W traffic the buffer's write port always serves W segments and its
        read port always serves commits, so merge copies and buffer reads for R wait without
@@ -213,7 +214,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - The delay is 2 CQ_DEPTH + 1 cycles while the home accepts write data every cycle, plus
        one cycle for every snoop read and aged R read that takes the read port in that time.
      - the progress task of the ordering proof, at 2 CQ_DEPTH + 1 with the buffer granting
-       every read (make formal); the harness's bound check (make test)
+       every read (make formal), and the harness's bound check (make test)
    * - MR5
      - The architecture still described the merge stage, the merged field and merge event,
        merge priorities on both buffer ports, the poison formula with merged, and reads that
@@ -270,7 +271,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - major
      - A line is merged only when it is not starved. Such a line commits once it holds the
        line and is sent as WB with its mask.
-     - t_merge_starved_upgrade (passes, make test); the ordering unit testbench
+     - t_merge_starved_upgrade and the ordering unit testbench (pass, make test)
    * - MR11
      - The queue head read tracker fields through the FIFO's 32-way read and a 128-way select
        in one cycle, and the merge adds old_slot, opoison and the merged predicate to that
@@ -281,4 +282,5 @@ The covering tests are top-level tests of the harness. The protocol models are r
        the merged and masked bits, poison and op). Address, core and burst are read by the
        lookup stage's registered tag at the line's last read. Each select runs from a
        register to a register, at the cost of one cycle from commit to write data.
-     - timing in make synth (not run after this change)
+     - make synth, run after this change, still misses 425 MHz before placement, as listed in
+       the known issues.
