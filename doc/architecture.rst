@@ -402,12 +402,14 @@ head-ready flag and a prefetched next head. Strict commits are chosen by a 16-wa
 over the chains, and relaxed lines come from a separate arbiter that takes the commit slot
 only when no head is ready. At most one line commits a cycle. A tracker commits in cycle t
 only if o_cready is set for it in cycle t and its snp_blk bit is clear, so a loss in cycle t
-stops its commit from cycle t+1 on. The one exception is a starved line, which commits in
-its grant's handshake cycle. bnt_ord watches the grant event for it, and it uses the
-commit-queue entry reserved for its chain. For the commit bound in the interface, the
-arbiter passes over a ready head at most once per other chain, and a ready head with no
-competition commits within 2 cycles of its grant's handshake, one cycle for the grant to
-reach the tracker and one for the registered head-ready flag.
+stops its commit from cycle t+1 on. There are two exceptions. A starved line commits in its
+grant's handshake cycle. bnt_ord watches the grant event for it, and it uses the
+commit-queue entry reserved for its chain. A head that cuts through commits in its segment's
+write cycle, before data_done is set, on the conditions given below. The sources are taken in
+the order starved grant, cut-through, strict head, relaxed line. For the commit bound in the
+interface, the arbiter passes over a ready head at most once per other chain, and a ready
+head with no competition commits within 2 cycles of its grant's handshake, one cycle for the
+grant to reach the tracker and one for the registered head-ready flag.
 
 Besides each chain's head index, bnt_ord keeps the heads of all chains as a registered
 vector, which drives o_head, and the chain of every tracker from its allocation. A chain's
