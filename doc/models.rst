@@ -86,7 +86,7 @@ after the bridge's write, or the write that completes a WB_PEND (before or
 after the WB_PEND). A snoop of the agent is atomic.
 
 The bridge issues OWN for a covered line as soon as it is allocated and its
-predecessor has released (SR5), OWN_D otherwise, and the upgrade OWN_D of DR5.
+predecessor has released (SR5 and DR1), OWN_D otherwise, and the upgrade OWN_D of DR5.
 An old-data slot can be missing at any issue. A tracker that is not its
 chain's head then waits, and a head falls back to OWN (or gives up the
 upgrade) and is written with byte enables. After a loss it re-requests once
