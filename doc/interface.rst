@@ -47,7 +47,7 @@ design must also work at NTRK = 4 and NCHAIN = 2, the size for formal proofs.
      - Commit queue entries.
    * - OLD_SLOT_RESERVE
      - 16
-     - Free slots that W data and reads leave for old data.
+     - Free slots that W data leaves for old data. Reads leave two more.
    * - AGE_LIMIT
      - 32
      - Cycles after which a waiting buffer read for R takes priority.
@@ -91,7 +91,7 @@ rising edge at which i_rst_n is high again.
      - high, so AW and AR are accepted in the first cycle
    * - o_wready
      - low
-     - high once the beat's AW has been accepted and its line has a tracker
+     - low until a beat's AW has been accepted and its line has a tracker
    * - o_bvalid, o_rvalid
      - low
      - low until a B or R beat is ready
@@ -263,7 +263,9 @@ Strobes outside the byte lanes of a beat must be low, as AXI4 requires.
 W beats follow AW order, as AXI4 requires. o_wready does not depend on WVALID. A W beat is
 taken only after its burst's AW has been accepted and the beat's segment has a tracker, so
 o_wready is low while no such segment is waiting for data. The first beat of a segment can be
-taken in the cycle after the segment's tracker is allocated.
+taken in the cycle after the segment's tracker is allocated. o_wready can also be low for the
+first beat of a segment while the buffer has OLD_SLOT_RESERVE or fewer free slots, and for
+any beat while the W staging register cannot pass its segment on.
 
 AWUSER and WUSER
 ----------------
@@ -654,9 +656,9 @@ channel means here. Otherwise it is presented in the cycle after the previous re
 handshake. Responses follow the order of the snoops. The timing is the same for every
 answer and depends on no channel other than the snoop response channel.
 
-o_hp_snp_ready is a credit. It falls only when the snoops accepted and not yet answered fill
-the snoop pipeline and the response queue, so it stays high outside reset while the home
-accepts every response in the cycle it is presented.
+o_hp_snp_ready is a credit of four snoops. Outside reset it is low exactly while four snoops
+have been handshaken whose responses have not, so it stays high while the home accepts every
+response in the cycle it is presented.
 
 Home obligations
 ----------------
