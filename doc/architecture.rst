@@ -354,14 +354,19 @@ the request output register once that register is free, a pick that no longer ho
 dropped, and a new pick is made in the cycle the old one leaves. The head flags it reads come
 from bnt_ord's registered head vector.
 
-bnt_rd presents one read line at a time, oldest first, and keeps a registered count of the
-lines waiting behind it (rdreq queue). When the read bit wins, bnt_req starts a read turn
-that may issue every line waiting at that moment, which is the presented line and the queue
+bnt_rd presents one read line at a time and keeps a registered count of the lines waiting
+behind it (rdreq queue). Lines are presented in the order in which their lookups found that
+they need RD_ONCE, kept in a FIFO of entry indices, and a line takes its read slot as it is
+presented. AR order would let a line that waited for a post, and looked up again, pass lines
+already counted into a read turn. When the read bit wins, bnt_req starts a read turn that
+may issue every line waiting at that moment, which is the presented line and the queue
 count, so at most NUM_RD lines. After each RD_ONCE the read bit is picked again without a
 round-robin pick while the turn has lines left and bnt_rd can present another line with a
 read slot (rdreq more). The pointer stays past the read bit, so the trackers take their lap
-when the turn ends. Lines that join during a turn are younger than those counted and wait
-for the next turn. While a read line waits, every tracker thus issues at most once, and
+when the turn ends. Lines that join during a turn enter the FIFO behind those counted and
+wait for the next turn. A turn that ends for lack of a read slot leaves lines that no longer
+wait in the interface's sense, because a read slot returns only once its line has been read
+out for R. While a read line waits, every tracker thus issues at most once, and
 while a tracker waits, every read entry issues at most once. A tracker waits behind at most
 NTRK - 1 tracker requests and NUM_RD read requests, the Q term of the commit bound.
 
@@ -535,10 +540,10 @@ Slots are taken from one free pool under these rules:
   hold their data can always take an old-data slot.
 * An old-data slot is taken when an OWN_D is issued (o_oslot). It is offered while more than
   five slots are free, counting the three offers, so its pick never meets another offer's.
-* A read slot is taken when an RD_ONCE is issued (o_rslot), and at most NUM_RD slots are held
-  by reads. A read slot, like a data slot, leaves OLD_SLOT_RESERVE slots free.
+* A read slot is taken when bnt_rd presents a line for RD_ONCE (o_rslot), and at most NUM_RD
+  slots are held by reads. It is offered while more than OLD_SLOT_RESERVE + 2 slots are free.
 * Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a
-  read slot.
+  read slot in the cycle after its line is read out for R.
 
 Every write fills a whole slot and its byte mask, which is all ones for inbound data. A line
 that needs old data keeps its W data, with the mask, in its data slot and the GRANT_D data,

@@ -113,9 +113,7 @@ module bnt_rd
   logic       [     CNT_W-1:0] count_r;
 
   logic       [    NUM_RD-1:0] look_vec;
-  logic       [    NUM_RD-1:0] need_vec;
   logic       [      RD_W-1:0] look_pick;
-  logic       [      RD_W-1:0] need_pick;
 
   logic                        alloc;
 
@@ -141,7 +139,12 @@ module bnt_rd
   logic                        req_load;
   logic                        req_go;
   logic                        need_enter;
-  logic       [     CNT_W-1:0] need_count_r;
+  logic                        need_valid;
+  logic       [      RD_W-1:0] need_pick;
+  logic       [     CNT_W-1:0] need_count;
+  logic                        need_room;
+  logic                        unused_need_full;
+  logic                        unused_need_empty;
 
   // head read
   logic                        head_read;
@@ -170,12 +173,10 @@ module bnt_rd
   always_comb begin
     for (int e = 0; e < NUM_RD; e++) begin
       look_vec[e] = (state_r[e] == ENT_LOOK);
-      need_vec[e] = (state_r[e] == ENT_NEED);
     end
   end
 
   assign look_pick = oldest(look_vec, head_r);
-  assign need_pick = oldest(need_vec, head_r);
 
   // lookup request
   assign look_go = look_vld_r && i_rlook_ready;
@@ -234,9 +235,31 @@ module bnt_rd
   assign o_pin_valid = i_rlook_done && hit_buf;
   assign o_pin_idx = i_rlook_idx;
 
+  // Lines leave ENT_NEED in the order they entered it, not in ar order. A line whose
+  // awaited tracker posts looks up again and can enter after younger lines, and it must not
+  // take the place of a line that a read turn in bnt_req has already counted.
+  assign need_enter = i_rlook_done && !hit_buf && !hit_wait;
+
+  bnt_fifo #(
+      .WIDTH(RD_W),
+      .DEPTH(NUM_RD)
+  ) u_need_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (need_enter),
+      .o_in_ready (need_room),
+      .i_in_data  (pend_entry),
+      .o_out_valid(need_valid),
+      .i_out_ready(req_load),
+      .o_out_data (need_pick),
+      .o_count    (need_count),
+      .o_full     (unused_need_full),
+      .o_empty    (unused_need_empty)
+  );
+
   // rd_once request, slot taken as it loads
   assign req_go = req_vld_r && i_rdreq_ready;
-  assign req_load = (!req_vld_r || i_rdreq_ready) && (|need_vec) && i_rslot_vld;
+  assign req_load = (!req_vld_r || i_rdreq_ready) && need_valid && i_rslot_vld;
   assign o_rslot_take = req_load;
 
   always_ff @(posedge i_clk) begin
@@ -261,18 +284,8 @@ module bnt_rd
   assign o_rdreq_laddr = req_laddr_r;
 
   // lines waiting behind the presented one
-  assign need_enter = i_rlook_done && !hit_buf && !hit_wait;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      need_count_r <= '0;
-    end else begin
-      need_count_r <= need_count_r + CNT_W'(need_enter) - CNT_W'(req_load);
-    end
-  end
-
-  assign o_rdreq_queue = need_count_r;
-  assign o_rdreq_more = (need_count_r != '0) && i_rslot_vld;
+  assign o_rdreq_queue = need_count;
+  assign o_rdreq_more = need_valid && i_rslot_vld;
 
   // head of order reads the buffer
   assign out_credit = (32'(out_count) + 32'(got_vld_r)) < OUT_DEPTH;
@@ -469,22 +482,23 @@ module bnt_rd
 
   // assertions
   logic [NUM_RD-1:0] slot_held;
+  logic [NUM_RD-1:0] need_vec;
 
   always_comb begin
     for (int e = 0; e < NUM_RD; e++) begin
+      need_vec[e] = (state_r[e] == ENT_NEED);
       slot_held[e] = ((state_r[e] == ENT_SENDING) || (state_r[e] == ENT_HOME) ||
           ((state_r[e] == ENT_READY) && !from_buf_r[e]));
     end
   end
 
   a_need_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(need_count_r) == $countones(
-      need_vec
-  ));
-  a_need_reset :
-  assert property (@(posedge i_clk) $rose(i_rst_n) |-> need_count_r == '0);
-  a_need_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) need_count_r <= ENTRY_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(need_count) == $countones(need_vec));
+  a_need_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) need_enter |-> need_room);
+  a_need_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    need_valid |-> state_r[need_pick] == ENT_NEED);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= ENTRY_MAX);
   a_read_slots :
