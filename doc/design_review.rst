@@ -8,8 +8,9 @@ and by recomputing its budgets. Every row below is a fault that was shown with a
 case, and its fix is part of the design. Rows DR1 to DR11 come from the check of the first
 plan, rows SR1 to SR6 from a second check of the revised plan, and rows MR1 to MR11 from a
 check of the change that merges a partial line with its old data as the commit queue reads
-it, in place of a merge copy in the buffer. Where a later fix replaced an earlier one, the row
-gives the fix in force.
+it, in place of a merge copy in the buffer. Row RT1 comes from a check of the read turns
+against the request fairness rule. Where a later fix replaced an earlier one, the row gives
+the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
 ``make model``.
@@ -282,3 +283,16 @@ The covering tests are top-level tests of the harness. The protocol models are r
        lookup stage's registered tag at the line's last read. Each select runs from a
        register to a register, at the cost of one cycle from commit to write data.
      - timing in make synth (not run after this change)
+   * - RT1
+     - Write data held at the home keeps 110 lines in the buffer, so read lines hold read
+       entries but find no read slot, while hammered trackers re-request. The fairness rule
+       counted those read lines as waiting, which would allow each tracker one request and
+       then hold every write behind a read slot that returns only after R, which the device
+       may hold until it has B. A read line that waited for a partial line to post and looked
+       up again was also presented before lines already counted into a read turn, so a
+       counted line missed the turn and the trackers took a second lap while it waited.
+     - major
+     - A read line waits only from the cycle in which a read slot is free for it and every
+       line that became ready before it holds one. Read lines take read slots in the order in
+       which they became ready, from a FIFO of entry indices in bnt_rd.
+     - t_meet_request_fair_slots (passes, make test)

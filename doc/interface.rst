@@ -334,6 +334,16 @@ is still active:
   merged with old data included). The read waits until the line posts and then sends RD_ONCE.
 * In every other case the read sends RD_ONCE.
 
+A line that sends RD_ONCE holds a read slot, a buffer slot for its RD_DATA, from before its
+request until its data has been read out of the buffer for R, which follows AR order and can
+wait on RREADY. A write line holds a slot from the first W beat of its segment until its
+tracker is released, and a line that requests OWN_D holds a second slot for its old data
+from that request until the release. A read line becomes ready to send when it is found to
+need RD_ONCE, which for a line that waited for a partial line is after that line's post.
+Ready read lines that hold no read slot take slots in the order in which they became ready,
+so the n-th of them can take one while more than OLD_SLOT_RESERVE + 1 + n of the NUM_SLOT
+slots are free and fewer than NUM_RD + 1 - n read slots are held.
+
 At most NUM_RD read lines are in flight to the home at once. R beats are returned in AR
 order across all IDs, one R burst at a time. An R burst has one beat for every AR beat, with
 RID equal to ARID and RLAST on its last beat. Every beat carries the whole line of its address
@@ -596,8 +606,13 @@ The bridge sends requests under these rules:
   its INV or INV_DATA response, in a later cycle.
 * A read line sends RD_ONCE under the rules of Reads and R. An RD_ONCE may be outstanding for a
   line that a tracker holds or requests.
-* Requests are issued fairly. While a tracker or read entry waits to issue a request, every
-  other tracker or read entry issues at most one request.
+* Requests are issued fairly. While a tracker or read line waits to issue a request, every
+  other tracker and read entry issues at most one request. A request is issued in the first
+  cycle in which it is presented. A tracker waits from the first cycle in which the rules above let it request. A
+  read line waits from the first cycle in which it holds a read slot or can take one under
+  the rules of Reads and R. A read line that can take no read slot does not wait in this
+  sense, and trackers go on issuing, so that write requests never depend on R beats, which
+  the device may hold off until it has its B.
 
 An OWN or OWN_D is outstanding from its handshake to the handshake of its GRANT or GRANT_D,
 and an RD_ONCE from its handshake to the handshake of its RD_DATA.

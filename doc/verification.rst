@@ -177,6 +177,13 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      - tb_trk. Home model in every test. t_dr1, t_dr3, t_model_upgrade_snoop,
        t_model_same_line_back_to_back, t_cover_covered_own (OWN_D for a covered line written with holes before its request).
      - cg_snoop.cp_answer_state.inv_upgrading, cg_pool.cp_old_reserve
+   * - Request fairness: at most one request of every other tracker and read entry while a
+       tracker or read line waits, no wait for a read line without a read slot, read slots in
+       the order lines became ready
+     - t_meet_request_fair (read lines that wait from a release while every tracker
+       re-requests), t_meet_request_fair_slots (read slots held by write data and then freed
+       one post at a time with R held, so read turns end for lack of a slot).
+     -
    * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
      - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
        t_cover_chains.
@@ -317,11 +324,11 @@ Not checked
 * Two branches of bnt_buf are not reached: a data-slot take in a cycle in which no new offer
   is loaded (bnt_buf.sv line 220), and an aged R read that stays at the age limit for a
   further cycle behind snoop data (line 310).
-* Request fairness (at most one request of every other tracker or read entry while one
-  waits) is checked by t_meet_request_fair for read lines that wait from a release while
-  every tracker re-requests, and not with the read slots exhausted. The 2-cycle request
-  figure is checked by no test and enters only through the commit bound that BoundCheck
-  measures.
+* Request fairness is checked in windows that the harness can bound from the ports. A read
+  line's wait is taken to start no earlier than 16 cycles after the post that frees its
+  slot, and a tracker's wait from its first INV, so waits that start inside bnt_rd's lookup
+  are not checked. The 2-cycle request figure is checked by no test and enters only through
+  the commit bound that BoundCheck measures.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not

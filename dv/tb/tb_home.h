@@ -100,6 +100,8 @@ class Home {
   std::vector<std::function<void(uint64_t cycle, uint64_t line, int op)>> answer_hooks;
   std::vector<std::function<void(uint64_t cycle, uint64_t line, int tag)>> read_data_hooks;
   int max_grant_latency() const { return max_grant_latency_; }
+  // first cycle in which the request that request_hooks are given was presented
+  uint64_t request_shown() const { return req_first_; }
 
  private:
   enum class Kind { BridgeOwn, BridgeOwnData, BridgeRead, AgentRead, AgentOwn };

@@ -772,6 +772,215 @@ TB_TEST(t_meet_request_fair, 400000) {
        worst_read, ull(first_read), ull(widest_gap), kNumReadEntries, ull(last_own - release));
 }
 
+// read lines and trackers waiting together while held write data leaves no read slot, then
+// read slots freed one post at a time with R held, so every read turn ends for lack of a slot
+TB_TEST(t_meet_request_fair_slots, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 8;
+  home.read_latency = 4;
+  home.req_ready_percent = 60;
+
+  // buffer figures of the parameter table
+  constexpr int kSlots = 128;
+  constexpr int kReserve = 16;
+  constexpr int kReadMin = kReserve + 2;
+  constexpr uint64_t kReleaseMargin = 16;
+  constexpr uint64_t kOfferMargin = 3;
+  const int data_lines = kSlots - kReadMin - 2;
+  const uint64_t data_base = 0xEB0000;
+  const uint64_t first_base = 0xEB1000;
+  const uint64_t late_base = 0xEB2000;
+  const uint64_t read_base = 0xEB3000;
+  const uint64_t partial = 0xEB4000;
+  const int misses = 20;
+  const int entry_misses = kNumReadEntries - 1;
+
+  struct Req {
+    uint64_t cycle;
+    uint64_t shown;
+    int op;
+    int tag;
+    uint64_t line;
+  };
+  std::vector<Req> reqs;
+  std::map<uint64_t, int> line_tag;
+  std::vector<std::pair<uint64_t, int>> freed;
+  std::map<uint64_t, std::vector<uint64_t>> invs;
+  std::set<uint64_t> granted;
+  int phase = 1;
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    reqs.push_back({cycle, env.home.request_shown(), event.op, event.tag, event.line});
+    if (event.op != kReqRdOnce) line_tag[event.line] = event.tag;
+  });
+  env.home.post_hooks.push_back([&](uint64_t cycle, const WdEvent& event, uint64_t) {
+    freed.push_back({cycle, event.line == partial ? 2 : 1});
+  });
+  env.home.answer_hooks.push_back([&](uint64_t cycle, uint64_t line, int op) {
+    if (op == kSrInv || op == kSrInvData) invs[line].push_back(cycle);
+  });
+
+  // an agent takes every granted line of the set being hammered at once
+  auto in_first = [&](uint64_t line) { return line >= first_base && line < first_base + 8; };
+  auto in_late = [&](uint64_t line) { return line >= late_base && line < late_base + 16; };
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    granted.insert(line);
+    if ((phase == 1 && in_first(line)) || (phase == 2 && in_late(line))) env.agents.read_at(5, line, cycle + 1);
+  });
+
+  // W of the hammered lines is held, so they never take a data slot
+  bool w_open = false;
+  axi.w_gate = [&](uint64_t, const WriteBurst& burst, size_t) {
+    uint64_t line = burst.aw.addr >> kOffsetBits;
+    return w_open || !(in_first(line) || in_late(line));
+  };
+  int data_beats = 0;
+  axi.w_hooks.push_back([&](uint64_t, const WriteBurst& burst, size_t) {
+    if (burst.aw.addr >= addr_of(data_base) && burst.aw.addr < addr_of(first_base)) data_beats++;
+  });
+
+  // a partial line committed and held: a data slot and an old-data slot
+  WdHold hold(env);
+  axi.write(axi.make_write(7, addr_of(partial) + 16, 1, 4, kBurstIncr, 0, env.rng));
+  must(env.run_until([&] { return granted.count(partial) > 0; }, 5000, "GRANT_D of the partial line"));
+  env.step(40);
+
+  // full lines fill the buffer to OLD_SLOT_RESERVE + 2 free slots
+  for (int k = 0; k < data_lines / 4; k++) axi.write(axi.make_lines(1 + k % 6, data_base + 8 * k, 4, 0, env.rng));
+  must(env.run_until([&] { return data_beats == data_lines; }, 20000, "W of the full lines"));
+  for (int k = 0; k < 2; k++) axi.write(axi.make_lines(8 + k, first_base + 4 * k, 4, 0, env.rng));
+  for (int k = 0; k < 16; k++) axi.write(axi.make_lines(10 + k % 4, late_base + k, 1, 0, env.rng));
+
+  // the first read line waits for the partial line to post, the others miss
+  std::map<uint64_t, int> read_index;
+  axi.read(read_of(7, addr_of(partial), 0));
+  read_index[partial] = misses;
+  env.step(50);
+  for (int k = 0; k < misses; k++) {
+    axi.read(read_of(30 + k % 4, addr_of(read_base + k), 0));
+    read_index[read_base + k] = k;
+  }
+  must(env.run_until([&] { return axi.queued_reads() == 0; }, 5000, "AR of the read lines"));
+  env.step(500);
+  const uint64_t phase2 = env.cycle();
+
+  // no read slot while the held lines keep their slots, and the trackers go on
+  int rd_once_held = 0;
+  std::map<int, int> first_issued;
+  for (const Req& r : reqs) {
+    if (r.op == kReqRdOnce) rd_once_held++;
+    if (r.op != kReqRdOnce && in_first(r.line)) first_issued[r.tag]++;
+  }
+  expect(env, rd_once_held == 0, "%d RD_ONCE while %d full lines and a partial line held all but %d slots",
+         rd_once_held, data_lines, kReadMin);
+  int twice = 0;
+  for (const auto& entry : first_issued) twice += entry.second >= 2;
+  expect(env, twice == 8, "only %d of 8 hammered trackers requested again while the read lines had no read slot",
+         twice);
+
+  // R held, write data let through one cycle in 150, and around each of those cycles the
+  // request channel held while a late line is taken back, so its tracker and the read line
+  // given the freed slot wait together
+  axi.config().r_ready_percent = 0;
+  phase = 2;
+  const int pulses = 18;
+  hold.release_at(phase2 + 1);
+  for (int p = 0; p < pulses; p++) {
+    uint64_t accept = phase2 + 1 + 150 * p;
+    home.wd_hold.push_back({accept + 1, p + 1 < pulses ? 149 : kForever});
+    home.req_hold.push_back({accept - 10, 60});
+    for (int k = 0; k < 2 && p > 0 && p <= 8; k++) env.agents.read_at(5, late_base + 2 * (p - 1) + k, accept - 12 + 3 * k);
+  }
+  env.step(150 * pulses + 100);
+  const uint64_t phase3 = env.cycle();
+  home.wd_hold.back().cycles = phase3 - home.wd_hold.back().start;
+  axi.config().r_ready_percent = 100;
+  phase = 3;
+  w_open = true;
+  home.req_ready_percent = 100;
+  settle(env);
+
+  // requests of other trackers and read entries first presented in a window
+  auto worst_in = [&](uint64_t from, uint64_t to, int self, bool reads) {
+    std::map<int, int> count;
+    int worst = 0;
+    for (const Req& r : reqs) {
+      if (r.shown < from || r.shown >= to || (r.op == kReqRdOnce) != reads || (!reads && r.tag == self)) continue;
+      worst = std::max(worst, ++count[r.tag]);
+    }
+    return worst;
+  };
+  std::vector<uint64_t> rd_once(misses + 1, 0);
+  for (const Req& r : reqs) {
+    if (r.op == kReqRdOnce && read_index.count(r.line) && !rd_once[read_index[r.line]]) {
+      rd_once[read_index[r.line]] = r.cycle;
+    }
+  }
+  auto free_lower = [&](uint64_t cycle) {
+    int held = kSlots - kReadMin;
+    for (const auto& post : freed) {
+      if (post.first + kReleaseMargin <= cycle) held -= post.second;
+    }
+    for (const Req& r : reqs) held += r.op == kReqRdOnce && r.cycle <= cycle;
+    return kSlots - held;
+  };
+
+  // a missed line waits once every line ahead of it has sent RD_ONCE and a read slot is free
+  int read_windows = 0;
+  int read_worst = 0;
+  for (int k = 0; k < entry_misses; k++) {
+    expect(env, rd_once[k] > phase2 && rd_once[k] < phase3, "read line %d: RD_ONCE at %llu, outside %llu to %llu", k,
+           ull(rd_once[k]), ull(phase2), ull(phase3));
+    if (rd_once[k] <= phase2 || (k > 0 && !rd_once[k - 1])) continue;
+    uint64_t from = k > 0 ? std::max(phase2, rd_once[k - 1] + 1) : phase2;
+    uint64_t start = rd_once[k];
+    while (start > from && free_lower(start - 1) > kReadMin) start--;
+    if (start == rd_once[k] || start + kOfferMargin >= rd_once[k]) continue;
+    read_windows++;
+    int worst = worst_in(start + kOfferMargin, rd_once[k], -1, false);
+    read_worst = std::max(read_worst, worst);
+    expect(env, worst <= 1, "read line %d waited from cycle %llu with a read slot free, and a tracker sent %d "
+           "requests before its RD_ONCE at %llu", k, ull(start + kOfferMargin), worst, ull(rd_once[k]));
+  }
+  expect(env, read_windows >= entry_misses / 2, "only %d read lines waited with a read slot free", read_windows);
+
+  // the partial line became ready only at its post, after every missed line
+  for (int k = 0; k < entry_misses; k++) {
+    expect(env, rd_once[misses] > rd_once[k], "read of the posted partial line sent RD_ONCE at %llu, before read "
+           "line %d that was ready earlier (%llu)", ull(rd_once[misses]), k, ull(rd_once[k]));
+  }
+
+  // a tracker waits from the cycle after the handshake of its first INV
+  int tracker_windows = 0;
+  int tracker_worst = 0;
+  int entry_worst = 0;
+  for (const auto& entry : invs) {
+    if (!in_late(entry.first) || !line_tag.count(entry.first)) continue;
+    uint64_t from = entry.second.front() + 1;
+    int tag = line_tag[entry.first];
+    uint64_t to = 0;
+    for (const Req& r : reqs) {
+      if (r.op != kReqRdOnce && r.tag == tag && r.cycle >= from) {
+        to = r.cycle;
+        break;
+      }
+    }
+    if (!to || to >= phase3) continue;
+    tracker_windows++;
+    int others = worst_in(from, to, tag, false);
+    int entries = worst_in(from, to, -1, true);
+    tracker_worst = std::max(tracker_worst, others);
+    entry_worst = std::max(entry_worst, entries);
+    expect(env, others <= 1 && entries <= 1, "tracker %d waited from cycle %llu to %llu, and another tracker sent %d "
+           "and a read entry %d requests", tag, ull(from), ull(to), others, entries);
+  }
+  expect(env, tracker_windows >= 8, "only %d trackers re-requested after a loss while R was held", tracker_windows);
+  note(env, "%d read lines waited with a slot free (worst %d requests of one tracker), %d trackers waited (worst %d "
+       "of another tracker, %d of a read entry), no RD_ONCE while the slots were held", read_windows, read_worst,
+       tracker_windows, tracker_worst, entry_worst);
+}
+
 // GRANT and GRANT_D of different tags presented in one cycle are both taken
 TB_TEST(t_meet_grant_pair, 400000) {
   start(env);
