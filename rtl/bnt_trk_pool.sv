@@ -19,14 +19,17 @@ module bnt_trk_pool #(
     output logic [TW-1:0] o_rel_idx
 );
 
-  // lowest set bit as an index
-  function automatic logic [TW-1:0] first_set(input logic [NTRK-1:0] vec);
-    logic [NTRK-1:0] low;
-    logic [  TW-1:0] idx;
-    low = vec & ~(vec - NTRK'(1));
+  // lowest set bit, one-hot
+  function automatic logic [NTRK-1:0] lowest(input logic [NTRK-1:0] vec);
+    return vec & ~(vec - NTRK'(1));
+  endfunction
+
+  // one-hot to index
+  function automatic logic [TW-1:0] encode(input logic [NTRK-1:0] vec);
+    logic [TW-1:0] idx;
     idx = '0;
     for (int i = 0; i < NTRK; i++) begin
-      if (low[i]) begin
+      if (vec[i]) begin
         idx = idx | TW'(i);
       end
     end
@@ -37,6 +40,7 @@ module bnt_trk_pool #(
   logic            pf_vld_r;
   logic [  TW-1:0] pf_idx_r;
   logic            pf_load;
+  logic [NTRK-1:0] free_low;
   logic [  TW-1:0] free_pick;
 
   logic [NTRK-1:0] rel_cand;
@@ -49,8 +53,10 @@ module bnt_trk_pool #(
   logic            pin_vld_r;
   logic [  TW-1:0] pin_idx_r;
 
-  // prefetched free tracker
-  assign free_pick = first_set(free_r);
+  // The picked bit is cleared from the one-hot vector, not from its encoded index, which
+  // keeps the encoder and a compare per tracker off the free vector's own path.
+  assign free_low  = lowest(free_r);
+  assign free_pick = encode(free_low);
   assign pf_load   = !pf_vld_r || i_alloc_go;
 
   always_ff @(posedge i_clk) begin
@@ -60,7 +66,7 @@ module bnt_trk_pool #(
       pf_idx_r <= '0;
     end else begin
       for (int i = 0; i < NTRK; i++) begin
-        if (pf_load && (|free_r) && (free_pick == TW'(i))) begin
+        if (pf_load && free_low[i]) begin
           free_r[i] <= 1'b0;
         end else if (o_rel_valid && (o_rel_idx == TW'(i))) begin
           free_r[i] <= 1'b1;
@@ -77,7 +83,7 @@ module bnt_trk_pool #(
   assign o_free_idx = pf_idx_r;
 
   // release pick, one cycle ahead
-  // A pin in the pick cycle is not masked here, because it arrives too late for the
+  // a pin in the pick cycle is not masked here, because it arrives too late for the
   // arbiter. It is registered and cancels the release instead.
   always_comb begin
     rel_cand = i_rel_cand;
