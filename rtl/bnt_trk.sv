@@ -491,8 +491,8 @@ module bnt_trk
       link_valid && link_hit |-> link_pred != link_idx &&
       trk_r[link_pred].laddr == trk_r[link_idx].laddr);
 
-  // The commit queue reads a committed line's slots and line fields until it posts, so no
-  // event that writes them may reach a committed tracker.
+  // the commit queue reads a committed line's slots and line fields until it posts, so no
+  // event that writes them may reach a committed tracker
   a_committed_no_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_grant_valid && trk_r[i_grant_idx].committed) &&
