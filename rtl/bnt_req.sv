@@ -248,10 +248,10 @@ module bnt_req
     end
   end
 
-  // A read turn takes the lines waiting when the read request won, one pick each, and
-  // leaves the pointer past the read request. Lines that join later are younger than those
-  // counted, so no read entry issues twice in one turn. The count is taken at every pick,
-  // off the arbiter's path, and is used only by a read pick.
+  // a read turn takes the lines waiting when the read request won, one pick each, and
+  // leaves the pointer past the read request. Lines that join later queue in bnt_rd behind
+  // those counted, so no read entry issues twice in one turn. The count is taken at every
+  // pick, off the arbiter's path, and is used only by a read pick.
   assign turn_more = gnt_vld_r && gnt_rd_r && i_rdreq_valid && can_load && (turn_left_r != '0) &&
       i_rdreq_more;
 
@@ -390,7 +390,8 @@ module bnt_req
   assign o_rdd_entry = rd_entry;
   assign o_rdd_poison = i_hp_rd_poison;
 
-  // the slot lookup and the buffer write take their own cycle; the buffer forwards a same-slot read
+  // slot lookup and buffer write one cycle after the handshake, with the buffer forwarding a
+  // read of the same slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ind_vld_r <= 1'b0;
@@ -488,6 +489,8 @@ module bnt_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_go && rd_go));
 
   // issue rules
+  a_pend_one_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_own_r & pend_ownd_r) == '0);
   a_issue_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_issue_valid |-> !pend_own_r[o_issue_idx] && !pend_ownd_r[o_issue_idx]);
