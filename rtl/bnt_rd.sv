@@ -159,7 +159,7 @@ module bnt_rd
   logic       [     OUT_W-1:0] out_data;
   logic                        home_ev_r;
   logic                        pin_shared;
-  logic                        unused_look_ready;
+  logic                        look_room;
   logic                        unused_look_full;
   logic                        unused_look_empty;
   logic                        unused_out_ready;
@@ -210,7 +210,7 @@ module bnt_rd
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_in_valid (look_go),
-      .o_in_ready (unused_look_ready),
+      .o_in_ready (look_room),
       .i_in_data  (look_entry_r),
       .o_out_valid(pend_valid),
       .i_out_ready(i_rlook_done),
@@ -235,9 +235,9 @@ module bnt_rd
   assign o_pin_valid = i_rlook_done && hit_buf;
   assign o_pin_idx = i_rlook_idx;
 
-  // Lines leave ENT_NEED in the order they entered it, not in ar order. A line whose
+  // lines leave ENT_NEED in the order they entered it, not in ar order. A line whose
   // awaited tracker posts looks up again and can enter after younger lines, and it must not
-  // take the place of a line that a read turn in bnt_req has already counted.
+  // take the place of a line that a read turn in bnt_req has already counted
   assign need_enter = i_rlook_done && !hit_buf && !hit_wait;
 
   bnt_fifo #(
@@ -320,8 +320,8 @@ module bnt_rd
             end
           end
         end
-        // Only the awaited tracker's own post wakes the entry, so that a waiting
-        // read does not take a lookup on every post at line rate.
+        // only the awaited tracker's own post wakes the entry, so that a waiting
+        // read does not take a lookup on every post at line rate
         ENT_POST_WAIT: begin
           if (gone_vec[trk_r[e]]) begin
             state_nxt[e] = ENT_LOOK;
@@ -501,8 +501,16 @@ module bnt_rd
     need_valid |-> state_r[need_pick] == ENT_NEED);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= ENTRY_MAX);
+  // entries and the slot being returned hold at most NUM_RD read slots, so the buffer's
+  // own NUM_RD limit never holds back a line that has an entry
   a_read_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_held) <= NUM_RD);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      slot_held
+  ) + 32'(got_vld_r && !got_buf_r) <= NUM_RD);
+  a_ring_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) RD_W'(count_r) == RD_W'(tail_r - head_r));
+  a_look_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) look_go |-> look_room);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> state_r[tail_r] == ENT_FREE);
   a_look_result :
