@@ -284,15 +284,16 @@ The covering tests are top-level tests of the harness. The protocol models are r
        register to a register, at the cost of one cycle from commit to write data.
      - timing in make synth (not run after this change)
    * - RT1
-     - Write data held at the home keeps 110 lines in the buffer, so read lines hold read
-       entries but find no read slot, while hammered trackers re-request. The fairness rule
+     - Write data held at the home keeps 110 of the 128 slots with write lines, so read
+       lines hold read entries but find no read slot, while hammered trackers re-request.
+       The fairness rule
        counted those read lines as waiting, which would allow each tracker one request and
        then hold every write behind a read slot that returns only after R, which the device
        may hold until it has B. A read line that waited for a partial line to post and looked
        up again was also presented before lines already counted into a read turn, so a
        counted line missed the turn and the trackers took a second lap while it waited.
      - major
-     - A read line waits only from the cycle in which a read slot is free for it and every
-       line that became ready before it holds one. Read lines take read slots in the order in
-       which they became ready, from a FIFO of entry indices in bnt_rd.
+     - A read line waits only while it holds a read slot or can take one. Read lines take
+       read slots in the order in which they became ready, which bnt_rd keeps in a FIFO of
+       entry indices.
      - t_meet_request_fair_slots (passes, make test)

@@ -608,11 +608,11 @@ The bridge sends requests under these rules:
   line that a tracker holds or requests.
 * Requests are issued fairly. While a tracker or read line waits to issue a request, every
   other tracker and read entry issues at most one request. A request is issued in the first
-  cycle in which it is presented. A tracker waits from the first cycle in which the rules above let it request. A
-  read line waits from the first cycle in which it holds a read slot or can take one under
-  the rules of Reads and R. A read line that can take no read slot does not wait in this
-  sense, and trackers go on issuing, so that write requests never depend on R beats, which
-  the device may hold off until it has its B.
+  cycle in which it is presented. A tracker waits from the first cycle in which the rules
+  above let it request. A read line waits from the first cycle in which it holds a read slot
+  or can take one under the rules of Reads and R. A read line that can take no read slot
+  does not wait in this sense, and trackers go on issuing, so that write requests never
+  depend on R beats, which the device may hold off until it has its B.
 
 An OWN or OWN_D is outstanding from its handshake to the handshake of its GRANT or GRANT_D,
 and an RD_ONCE from its handshake to the handshake of its RD_DATA.
