@@ -8,8 +8,9 @@ and by recomputing its budgets. Every row below is a fault that was shown with a
 case, and its fix is part of the design. Rows DR1 to DR11 come from the check of the first
 architecture, rows SR1 to SR6 from a second check of the revised architecture, and rows MR1
 to MR11 from a check of the change that merges a partial line with its old data as the
-commit queue reads it, in place of a merge copy in the buffer. Where a later fix replaced an earlier one, the row
-gives the fix in force.
+commit queue reads it, in place of a merge copy in the buffer. Row RT1 comes from a later
+reading of the read turns against the request fairness rule. Where a later fix replaced an
+earlier one, the row gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
 ``make model``.
@@ -284,3 +285,16 @@ The covering tests are top-level tests of the harness. The protocol models are r
        register to a register, at the cost of one cycle from commit to write data.
      - make synth, run after this change, still misses 425 MHz before placement, as listed in
        the known issues.
+   * - RT1
+     - Write data held at the home keeps 110 of the 128 slots with write lines, so read
+       lines hold read entries but find no read slot, while hammered trackers re-request.
+       The fairness rule counted those read lines as waiting, which would allow each tracker one request and
+       then hold every write behind a read slot that returns only after R, which the device
+       may hold until it has B. A read line that waited for a partial line to post and looked
+       up again was also presented before lines already counted into a read turn, so a
+       counted line missed the turn and the trackers took a second lap while it waited.
+     - major
+     - A read line waits only while it holds a read slot or can take one. Read lines take
+       read slots in the order in which they became ready, which bnt_rd keeps in a FIFO of
+       entry indices.
+     - t_meet_request_fair_slots (passes, make test)
