@@ -132,6 +132,42 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
    * - t_cover_covered_own
      - Covered lines with strobe holes, written while the request channel is held off, ask
        OWN_D as their only request, with no upgrade.
+   * - t_release_fair_entries
+     - Every read entry holds its line behind a closed R channel while all 128 trackers wait
+       behind a held request channel. The channel opens, an agent takes each line back at its
+       grant, and R opens slowly, so read lines find an entry one at a time while the trackers
+       request and re-request. No tracker may issue twice while a read line waits, and at least
+       one read line must wait through 32 tracker requests, in up to four such waves.
+   * - t_release_fair_slots
+     - Written lines, their write data held, keep the buffer down to the old-data reserve, so
+       read lines wait with no read slot while the trackers of 16 other lines lose ownership at
+       every grant. The same fairness check as t_release_fair_entries. It fails, as listed in
+       dv/known_issues.txt.
+   * - t_release_read_orders (2 seeds)
+     - Rounds of four single-line writes, full or partial, clean or poisoned, over clean or
+       poisoned home lines, with write data or requests held. Each write is read on its own ID
+       once or twice and on another ID, snooped, written in other bytes by an agent and written
+       again by a second ID, each at its own offset from the AW. A read on the writing ID must
+       return the write's bytes, and SLVERR exactly when the write carried poison or a partial
+       write met a poisoned home line.
+   * - t_release_reset_stale (2 seeds)
+     - Resets of 1 to 3 cycles with nothing in flight, over committed lines whose write data is
+       held, during a half-sent R burst with RD_ONCE outstanding, and over owned lines whose
+       snoop answers are held. In the first cycle after each reset two of the lines are written
+       again, all eight are read on the writing ID and one is snooped. The read must return the
+       new bytes for the rewritten lines and the home's line for the rest.
+   * - t_release_hammer_shared (2 seeds)
+     - Eight lines taken back by agents every 0 to 70 cycles. Full lines on two IDs, two lines
+       each, are held to the commit bound, and partial, poisoned and relaxed lines on four more
+       IDs share the other four lines with reads on the writing IDs and on others. A tracker must
+       starve and IRQ_STATUS.STARVE must be set.
+   * - t_release_mix (3 seeds)
+     - 30,000 cycles of bursts of every type and size on 24 IDs over 48 shared lines, reads on
+       the same IDs, snoops, agent writes with any mask, poisoned beats and home lines, three
+       stash windows, STASH_EN switched and counters read under traffic, backpressure and
+       hold-offs on every channel, and a reset every 3,000 to 9,000 cycles. Once the bridge is
+       idle, COMMIT, STASH, BERR, POISON, SNOOP, SNP_HIT, LOSS, RD_HOME and PERR must equal the
+       events seen at the ports since the last reset.
 
 Features and tests
 ==================
@@ -147,7 +183,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      - Cover points
    * - Reset: port state in and after a reset cycle, transactions dropped (Clock and reset)
      - Always-on checks. t_corner_reset_owned, t_desc_order, t_cover_reset_states, t_regs
-       (register values). tb_trk, tb_ord and tb_snp reset in mid-traffic.
+       (register values), t_release_reset_stale (no stale line after reset), t_release_mix.
+       tb_trk, tb_ord and tb_snp reset in mid-traffic.
      - cg_reset.*
    * - Bursts and lines: every type, size, alignment, 4 KiB crossing, segments
      - tb_axi_split. t_random, t_corner_4k, t_partial_poison, t_dr1, t_dr11.
@@ -164,7 +201,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      - cg_commit.x_chain_losses
    * - Reads and R: same-ID wait, buffer copy, wait for a partial committed line, RD_ONCE,
        R order, RRESP
-     - tb_axi_split. t_reads, t_dr6, t_smoke, t_random, t_cover_aged_read.
+     - tb_axi_split. t_reads, t_dr6, t_smoke, t_random, t_cover_aged_read,
+       t_release_read_orders.
      - cg_read.*
    * - Ignored attributes: AxLOCK answered OKAY, AxCACHE, AxPROT, AxQOS, AxREGION
      - t_smoke (exclusive write and read), t_random (AxLOCK on 5% of bursts).
@@ -202,7 +240,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        t_cover_aged_read (full queue).
      - cg_commit.cp_source, cg_queue.*
    * - Commit bound under a hammering agent
-     - BoundCheck in t_corner_starve_full, t_sr4, t_model_starved_commit. t_snoop_wait.
+     - BoundCheck in t_corner_starve_full, t_sr4, t_model_starved_commit,
+       t_release_hammer_shared. t_snoop_wait.
      - cg_commit.cp_losses
    * - Invariants: order, ownership, every byte once
      - Reference and home models in every test. make formal (f_order). make model.
@@ -222,10 +261,11 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      - t_line_rate, t_line_rate_snoop, make -C dv/tb full, t_dr8, t_stash_cut, t_dr10.
      -
    * - Errors: poison sources, dropped GRANT, GRANT_D and RD_DATA
-     - t_partial_poison, t_dr7, t_sr6, t_regs (protocol errors).
+     - t_partial_poison, t_dr7, t_sr6, t_regs (protocol errors), t_release_read_orders
+       (RRESP of reads after partial and poisoned writes).
      - cg_event.cp_perr_*, cg_read.cp_rresp
    * - Registers: map, access rules, windows, counters, held word, interrupts
-     - t_regs, t_random (windows).
+     - t_regs, t_random (windows), t_release_mix (counters after resets).
      - cg_access.*, cg_window.*, cg_counter_read.*, cg_control.*, cg_event.*
 
 Cover points
@@ -319,9 +359,11 @@ Not checked
   further cycle behind snoop data (line 310).
 * Request fairness (at most one request of every other tracker or read entry while one
   waits) is checked by t_meet_request_fair for read lines that wait from a release while
-  every tracker re-requests, and not with the read slots exhausted. The 2-cycle request
-  figure is checked by no test and enters only through the commit bound that BoundCheck
-  measures.
+  every tracker re-requests, and by t_release_fair_entries with every read entry in use. With
+  the read slots exhausted it fails in t_release_fair_slots, which is listed in
+  dv/known_issues.txt. The check sees only the read side, not a tracker that waits behind
+  read entries. The 2-cycle request figure is checked by no test and enters only through the
+  commit bound that BoundCheck measures.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
