@@ -2,6 +2,7 @@
 #include <array>
 #include <deque>
 #include <map>
+#include <set>
 
 #include "tb_tests.h"
 
@@ -716,6 +717,154 @@ TB_TEST(t_release_hammer_shared, 1500000) {
   expect(env, status >> 4 & 1, "IRQ_STATUS.STARVE clear after %llu starved trackers", ull(starved));
   note(env, "%d bursts and %llu reads on 8 hammered lines, %llu losses, %llu starved trackers, hammers took the lines "
        "%llu times", bursts, ull(pinned_reads), ull(losses), ull(starved), ull(env.agents.hammer_count()));
+}
+
+// GRANT, GRANT_D and RD_DATA repeated right after the real one with other data and poison, and
+// GRANT_D or GRANT for trackers whose OWN or OWN_D was just accepted, under full and partial
+// writes and reads: each is dropped and counted, and no line changes
+TB_TEST(t_release_stray_messages, 600000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  Rng& rng = env.rng;
+  const uint64_t base = 0x48000000;
+  const uint64_t decoy = 0x48100000;
+  const int bursts = 300;
+  const double stray_percent = 30;
+  env.apb_write(kRegIrqEnable, 1u << 0);
+
+  // strays carry another line's data with poison, so a stray that is taken shows in the data
+  int strays = 0;
+  std::set<uint64_t> real_grant;
+  std::set<uint64_t> real_read_data;
+  auto stray = [&](int op, int tag) {
+    env.home.inject(op, tag, decoy + rng.below(64), true);
+    strays++;
+  };
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t, int tag, int op) {
+    (op == kReqOwn ? real_grant : real_read_data).insert(cycle);
+    if (rng.percent(stray_percent)) stray(op, tag);
+  });
+  env.home.read_data_hooks.push_back([&](uint64_t cycle, uint64_t, int tag) {
+    real_read_data.insert(cycle);
+    if (rng.percent(stray_percent)) stray(kReqRdOnce, tag);
+  });
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op == kReqRdOnce || !rng.percent(stray_percent)) return;
+    stray(event.op == kReqOwn ? kReqOwnD : kReqOwn, event.tag);
+  });
+
+  // dropped messages seen at the ports, a cycle later
+  uint64_t dropped_cycles = 0;
+  uint32_t causes = 0;
+  int last_tag = -1;
+  env.tickers.push_back([&](uint64_t cycle) {
+    const Ports& pins = env.ports();
+    if (cycle == 0 || !pins.i_rst_n) return;
+    bool grant = pins.i_hp_rsp_valid && pins.o_hp_rsp_ready && !real_grant.count(cycle - 1);
+    bool read_data = pins.i_hp_rd_valid && pins.o_hp_rd_ready && !real_read_data.count(cycle - 1);
+    if (grant) {
+      causes |= 1u << 0;
+      last_tag = pins.i_hp_rsp_tag;
+    }
+    if (read_data) {
+      causes |= pins.i_hp_rd_op == kRddGrantD ? 1u << 1 : 1u << 2;
+      last_tag = pins.i_hp_rd_tag;
+    }
+    dropped_cycles += grant || read_data;
+  });
+
+  for (int k = 0; k < bursts; k++) {
+    int id = 1 + static_cast<int>(rng.below(12));
+    uint64_t line = base + rng.below(256);
+    if (rng.percent(50)) {
+      axi.write(axi.make_lines(id, line, rng.range(1, 4), 0, rng));
+    } else {
+      axi.write(partial_write(env, id, line, 0));
+    }
+    if (rng.percent(40)) axi.read(read_of(rng.percent(50) ? id : 30 + id, addr_of(line), 0));
+    must(env.run_until([&] { return axi.queued_writes() + axi.queued_reads() < 6; }, 50000, "queue room"));
+  }
+  must(env.run_until([&] { return axi.idle(); }, 200000, "writes and reads beside the strays"));
+  must(env.drain(50000));
+
+  uint32_t low = env.apb_read(kRegCntBase + kCntStride * kCntPerr);
+  uint64_t counted = static_cast<uint64_t>(env.apb_read(kRegCntBase + kCntStride * kCntPerr + 4)) << 32 | low;
+  uint32_t status = env.apb_read(kRegPerrStatus);
+  uint32_t irq = env.apb_read(kRegIrqStatus);
+  settle(env);
+  expect(env, dropped_cycles > 0 && counted == dropped_cycles, "PERR counts %llu, %llu cycles with a stray message",
+         ull(counted), ull(dropped_cycles));
+  expect(env, (status & 0x7) == causes && static_cast<int>(status >> 8 & 0x7f) == last_tag,
+         "PERR_STATUS 0x%08x, expected causes 0x%x and tag %d", status, causes, last_tag);
+  expect(env, irq & 1, "IRQ_STATUS.PERR clear after %llu dropped messages", ull(counted));
+  note(env, "%d stray messages in %llu cycles, %llu lines posted, %llu R beats", strays, ull(dropped_cycles),
+       ull(env.home.stats().writes), ull(axi.r_beats()));
+}
+
+// bursts of 40 IDs and then of 16 against a slow B channel: an AW that needs a chain is never
+// taken while 16 other IDs have bursts outstanding, nor one past 64 bursts outstanding
+TB_TEST(t_release_chain_limits, 600000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  Rng& rng = env.rng;
+  const uint64_t base = 0x49000000;
+  const int ids = 40;
+  const int bursts = 600;
+  const int most_bursts = 64;
+  axi.config().b_ready_percent = 4;
+  axi.config().w_early = true;
+
+  // B handshakes of a cycle free their chain before an AW of that cycle is judged
+  std::map<int, int> outstanding;
+  int open_bursts = 0;
+  int most_ids = 0;
+  int most_open = 0;
+  std::vector<int> aw_ids;
+  std::vector<int> b_ids;
+  axi.aw_hooks.push_back([&](uint64_t, const WriteBurst& burst) { aw_ids.push_back(burst.aw.id); });
+  axi.b_hooks.push_back([&](uint64_t, int id, int) { b_ids.push_back(id); });
+  env.tickers.push_back([&](uint64_t cycle) {
+    for (int id : b_ids) {
+      if (--outstanding[id] == 0) outstanding.erase(id);
+      open_bursts--;
+    }
+    b_ids.clear();
+    for (int id : aw_ids) {
+      int others = static_cast<int>(outstanding.size()) - static_cast<int>(outstanding.count(id));
+      if (!outstanding.count(id) && others >= kNumChains) {
+        env.log.error(cycle - 1, "test", "AW of ID %d, which has no chain, taken while %d other IDs hold every chain",
+                      id, others);
+      }
+      if (open_bursts >= most_bursts) {
+        env.log.error(cycle - 1, "test", "AW of ID %d taken with %d bursts outstanding", id, open_bursts);
+      }
+      outstanding[id]++;
+      open_bursts++;
+      most_ids = std::max(most_ids, static_cast<int>(outstanding.size()));
+      most_open = std::max(most_open, open_bursts);
+    }
+    aw_ids.clear();
+  });
+
+  // the second half stays on 16 IDs, so bursts rather than chains run out
+  for (int k = 0; k < bursts; k++) {
+    int id = static_cast<int>(rng.below(k < bursts / 2 ? ids : kNumChains));
+    uint64_t line = base + rng.below(512);
+    if (rng.percent(70)) {
+      axi.write(axi.make_lines(id, line, rng.range(1, 3), 0, rng));
+    } else {
+      axi.write(partial_write(env, id, line, 0));
+    }
+    if (rng.percent(20)) axi.read(read_of(id, addr_of(line), 0));
+    if (k % 100 == 99) axi.config().b_ready_percent = axi.config().b_ready_percent > 50 ? 4 : 100;
+    must(env.run_until([&] { return axi.queued_writes() + axi.queued_reads() < 24; }, 100000, "queue room"));
+  }
+  axi.config().b_ready_percent = 100;
+  settle(env);
+  expect(env, most_ids == kNumChains, "at most %d IDs had bursts outstanding at once, expected every chain in use",
+         most_ids);
+  expect(env, most_open == most_bursts, "at most %d bursts outstanding at once, expected %d", most_open, most_bursts);
+  note(env, "%d bursts on %d IDs, up to %d IDs and %d bursts outstanding at once", bursts, ids, most_ids, most_open);
 }
 
 }  // namespace tb
