@@ -168,6 +168,17 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        hold-offs on every channel, and a reset every 3,000 to 9,000 cycles. Once the bridge is
        idle, COMMIT, STASH, BERR, POISON, SNOOP, SNP_HIT, LOSS, RD_HOME and PERR must equal the
        events seen at the ports since the last reset.
+   * - t_release_stray_messages
+     - Full and partial writes and reads, with a GRANT, GRANT_D or RD_DATA repeated in the
+       cycle after three in ten real ones, and a GRANT_D or GRANT sent for three in ten trackers
+       whose OWN or OWN_D was just accepted. Every stray carries another line's data with
+       poison. No line may change, PERR must count every cycle with a stray, and PERR_STATUS
+       must hold every cause and the last tag.
+   * - t_release_chain_limits
+     - 600 bursts against a B channel that is ready in 4% of cycles for stretches, first on 40
+       IDs and then on 16. An AW whose ID has no burst outstanding may not be taken while 16
+       other IDs have bursts outstanding, and no AW while 64 bursts are outstanding. Both
+       limits must be reached.
 
 Features and tests
 ==================
@@ -197,7 +208,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        t_cover_poison_beats, t_dr9 (relaxed).
      - cg_poison.cp_beat, cg_commit.cp_source.relaxed_line
    * - Write order and B: chains, AW waits, B after posts, BRESP
-     - tb_axi_split, tb_ord. Reference model in every test. t_desc_order, t_corner_two_chains.
+     - tb_axi_split, tb_ord. Reference model in every test. t_desc_order, t_corner_two_chains,
+       t_release_chain_limits (AW waits for a chain and for a burst entry).
      - cg_commit.x_chain_losses
    * - Reads and R: same-ID wait, buffer copy, wait for a partial committed line, RD_ONCE,
        R order, RRESP
@@ -262,7 +274,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      -
    * - Errors: poison sources, dropped GRANT, GRANT_D and RD_DATA
      - t_partial_poison, t_dr7, t_sr6, t_regs (protocol errors), t_release_read_orders
-       (RRESP of reads after partial and poisoned writes).
+       (RRESP of reads after partial and poisoned writes), t_release_stray_messages (messages
+       dropped under traffic).
      - cg_event.cp_perr_*, cg_read.cp_rresp
    * - Registers: map, access rules, windows, counters, held word, interrupts
      - t_regs, t_random (windows), t_release_mix (counters after resets).
