@@ -638,6 +638,7 @@ TB_TEST(t_release_mix, 3000000) {
     next_reset = env.cycle() + reset_gap / 2 + rng.below(reset_gap);
   }
   traffic = false;
+  env.home.config().spurious_snoop_percent = 0;
   env.home.config().req_hold.clear();
   env.home.config().wd_hold.clear();
   env.home.config().sr_hold.clear();
