@@ -149,7 +149,8 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        once or twice and on another ID, snooped, written in other bytes by an agent and written
        again by a second ID, each at its own offset from the AW. A read on the writing ID must
        return the write's bytes, and SLVERR exactly when the write carried poison or a partial
-       write met a poisoned home line.
+       write met a poisoned home line. Read lines must be served both from the buffer and by
+       RD_ONCE.
    * - t_release_reset_stale (2 seeds)
      - Resets of 1 to 3 cycles with nothing in flight, over committed lines whose write data is
        held, during a half-sent R burst with RD_ONCE outstanding, and over owned lines whose

@@ -395,11 +395,16 @@ TB_TEST(t_release_read_orders, 800000) {
       expect(env, entry.second == 0, "round %d: %d reads on ID %d not returned", round, entry.second, entry.first);
     }
   }
+  uint64_t from_buffer = env.apb_read(kRegCntBase + kCntStride * kCntRdBuf);
+  uint64_t from_home = env.apb_read(kRegCntBase + kCntStride * kCntRdHome);
   settle(env);
   expect(env, checked >= rounds * lanes, "%d reads on the writing ID checked, expected at least %d", checked,
          rounds * lanes);
-  note(env, "%d reads on the writing ID checked against their write, %d of them poisoned, %llu lines posted, %llu "
-       "snoops", checked, poisoned, ull(env.home.stats().writes), ull(env.home.stats().snoops));
+  expect(env, from_buffer > 0 && from_home > 0, "%llu read lines copied from the buffer and %llu sent to the home, "
+         "expected both", ull(from_buffer), ull(from_home));
+  note(env, "%d reads on the writing ID checked against their write, %d of them poisoned, %llu read lines from the "
+       "buffer and %llu from the home, %llu lines posted, %llu snoops", checked, poisoned, ull(from_buffer),
+       ull(from_home), ull(env.home.stats().writes), ull(env.home.stats().snoops));
 }
 
 // resets alone, over committed lines, half-sent reads and waiting snoop answers, each followed
