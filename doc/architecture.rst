@@ -589,5 +589,8 @@ Registers
 
 bnt_csr is the APB slave. It holds CTRL, the interrupt status and enable, PERR_STATUS, the
 eight stash windows (passed to bnt_axi_in as win_t with line-address bounds) and the twelve
-64-bit counters, which count the cnt_ev pulses. o_irq is registered. The register map is in
-the interface document.
+64-bit counters, which count the cnt_ev pulses. The pulses are registered before the counters,
+because some of them are formed late from input ports such as i_rready, so a counter shows an
+event two cycles after it. Each counter adds in two 32-bit halves, the high half taking the
+carry one cycle after the low half. o_irq is registered. The register map is in the interface
+document.

@@ -1143,8 +1143,9 @@ whole lines and the limit line is included. The match uses the line address of t
 Counters are 64 bits wide and count from reset or the last CNT_CLR. A read of CNT_LO(k)
 returns bits [31:0] of counter k and, in the same cycle, copies bits [63:32] into a single
 held word shared by all counters. A read of any CNT_HI returns the held word. Software reads
-CNT_LO(k) and then CNT_HI(k) with no other CNT_LO read between. Counts are exact once the
-bridge is idle.
+CNT_LO(k) and then CNT_HI(k) with no other CNT_LO read between. A counter includes an event
+from the second cycle after the event's cycle, so counts are exact once the bridge has been
+idle for two cycles.
 
 .. list-table:: Counters
    :header-rows: 1

@@ -35,6 +35,15 @@ module bnt_csr
   localparam int CNT_W = $clog2(NUM_CNT);
   localparam int LO_LSB = OFFS_W;
 
+  // register fields
+  localparam int CTRL_STASH_EN = 0;
+  localparam int CTRL_CNT_CLR = 1;
+  localparam int PERR_TAG_LSB = 8;
+  localparam int WIN_CTRL_EN = 0;
+  localparam int WIN_CTRL_CORE_LSB = 8;
+  localparam int WIN_CTRL_CORE_LANE = WIN_CTRL_CORE_LSB / 8;
+  localparam int APB_LANES = 4;
+
   typedef enum logic [2:0] {
     WREG_BASE_LO  = 3'd0,
     WREG_BASE_HI  = 3'd1,
@@ -70,8 +79,8 @@ module bnt_csr
   logic                setup;
   logic                access;
   logic                wr;
-  logic [        31:0] wmask;
   logic [        31:0] rdata;
+  logic [        31:0] wdata;
 
   logic [        31:0] prdata_r;
   logic                pslverr_r;
@@ -81,14 +90,15 @@ module bnt_csr
   logic [NUM_PERR-1:0] perr_status_r;
   logic [HP_TAG_W-1:0] perr_tag_r;
   logic                irq_r;
-  logic [        31:0] base_lo_r     [NUM_WIN];
+  logic [   31:LO_LSB] base_lo_r     [NUM_WIN];
   logic [        31:0] base_hi_r     [NUM_WIN];
-  logic [        31:0] limit_lo_r    [NUM_WIN];
+  logic [   31:LO_LSB] limit_lo_r    [NUM_WIN];
   logic [        31:0] limit_hi_r    [NUM_WIN];
   logic                win_en_r      [NUM_WIN];
   logic [  CORE_W-1:0] win_core_r    [NUM_WIN];
   logic [        31:0] cnt_lo_r      [NUM_CNT];
   logic [        31:0] cnt_hi_r      [NUM_CNT];
+  logic [ NUM_CNT-1:0] cnt_ev_r;
   logic [ NUM_CNT-1:0] cnt_carry_r;
   logic [        31:0] cnt_hold_r;
   logic                hold_load_r;
@@ -99,12 +109,6 @@ module bnt_csr
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign wr = access && i_pwrite && dec.hit && !dec.ro;
-
-  always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      wmask[b*8+:8] = {8{i_pstrb[b]}};
-    end
-  end
 
   // address decode, paddr[1:0] ignored
   assign word_addr = {i_paddr[11:2], 2'b00};
@@ -164,7 +168,7 @@ module bnt_csr
       rdata = {8'(NUM_WIN), 8'(LINE_BYTES), 16'(NUM_SLOT)};
     end
     if (dec.ctrl) begin
-      rdata[0] = stash_en_r;
+      rdata[CTRL_STASH_EN] = stash_en_r;
     end
     if (dec.irq_status) begin
       rdata[NUM_IRQ-1:0] = irq_status_r;
@@ -174,15 +178,18 @@ module bnt_csr
     end
     if (dec.perr_status) begin
       rdata[NUM_PERR-1:0] = perr_status_r;
-      rdata[8+:HP_TAG_W]  = perr_tag_r;
+      rdata[PERR_TAG_LSB+:HP_TAG_W] = perr_tag_r;
     end
     if (dec.win) begin
       unique case (dec.win_reg)
-        WREG_BASE_LO:  rdata = {base_lo_r[dec.win_idx][31:LO_LSB], LO_LSB'(0)};
+        WREG_BASE_LO:  rdata[31:LO_LSB] = base_lo_r[dec.win_idx];
         WREG_BASE_HI:  rdata = base_hi_r[dec.win_idx];
-        WREG_LIMIT_LO: rdata = {limit_lo_r[dec.win_idx][31:LO_LSB], LO_LSB'(0)};
+        WREG_LIMIT_LO: rdata[31:LO_LSB] = limit_lo_r[dec.win_idx];
         WREG_LIMIT_HI: rdata = limit_hi_r[dec.win_idx];
-        default:       rdata = {18'd0, win_core_r[dec.win_idx], 7'd0, win_en_r[dec.win_idx]};
+        default: begin
+          rdata[WIN_CTRL_EN] = win_en_r[dec.win_idx];
+          rdata[WIN_CTRL_CORE_LSB+:CORE_W] = win_core_r[dec.win_idx];
+        end
       endcase
     end
     if (dec.cnt) begin
@@ -222,7 +229,7 @@ module bnt_csr
   assign o_pslverr = pslverr_r;
 
   // control
-  assign cnt_clr   = wr && dec.ctrl && i_pstrb[0] && i_pwdata[1];
+  assign cnt_clr   = wr && dec.ctrl && i_pstrb[0] && i_pwdata[CTRL_CNT_CLR];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,7 +237,7 @@ module bnt_csr
       irq_enable_r <= '0;
     end else begin
       if (wr && dec.ctrl && i_pstrb[0]) begin
-        stash_en_r <= i_pwdata[0];
+        stash_en_r <= i_pwdata[CTRL_STASH_EN];
       end
       if (wr && dec.irq_enable && i_pstrb[0]) begin
         irq_enable_r <= i_pwdata[NUM_IRQ-1:0];
@@ -259,7 +266,13 @@ module bnt_csr
 
   assign o_irq = irq_r;
 
-  // stash windows
+  // stash windows, written by byte lane over the value read
+  always_comb begin
+    for (int b = 0; b < APB_LANES; b++) begin
+      wdata[b*8+:8] = i_pstrb[b] ? i_pwdata[b*8+:8] : rdata[b*8+:8];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int w = 0; w < NUM_WIN; w++) begin
@@ -272,24 +285,16 @@ module bnt_csr
       end
     end else if (wr && dec.win) begin
       unique case (dec.win_reg)
-        WREG_BASE_LO: begin
-          base_lo_r[dec.win_idx] <= (base_lo_r[dec.win_idx] & ~wmask) | (i_pwdata & wmask);
-        end
-        WREG_BASE_HI: begin
-          base_hi_r[dec.win_idx] <= (base_hi_r[dec.win_idx] & ~wmask) | (i_pwdata & wmask);
-        end
-        WREG_LIMIT_LO: begin
-          limit_lo_r[dec.win_idx] <= (limit_lo_r[dec.win_idx] & ~wmask) | (i_pwdata & wmask);
-        end
-        WREG_LIMIT_HI: begin
-          limit_hi_r[dec.win_idx] <= (limit_hi_r[dec.win_idx] & ~wmask) | (i_pwdata & wmask);
-        end
+        WREG_BASE_LO:  base_lo_r[dec.win_idx] <= wdata[31:LO_LSB];
+        WREG_BASE_HI:  base_hi_r[dec.win_idx] <= wdata;
+        WREG_LIMIT_LO: limit_lo_r[dec.win_idx] <= wdata[31:LO_LSB];
+        WREG_LIMIT_HI: limit_hi_r[dec.win_idx] <= wdata;
         default: begin
           if (i_pstrb[0]) begin
-            win_en_r[dec.win_idx] <= i_pwdata[0];
+            win_en_r[dec.win_idx] <= i_pwdata[WIN_CTRL_EN];
           end
-          if (i_pstrb[1]) begin
-            win_core_r[dec.win_idx] <= i_pwdata[8+:CORE_W];
+          if (i_pstrb[WIN_CTRL_CORE_LANE]) begin
+            win_core_r[dec.win_idx] <= i_pwdata[WIN_CTRL_CORE_LSB+:CORE_W];
           end
         end
       endcase
@@ -300,26 +305,31 @@ module bnt_csr
     for (int w = 0; w < NUM_WIN; w++) begin
       o_win[w].en = win_en_r[w];
       o_win[w].core = win_core_r[w];
-      o_win[w].base = {base_hi_r[w], base_lo_r[w][31:LO_LSB]};
-      o_win[w].limit = {limit_hi_r[w], limit_lo_r[w][31:LO_LSB]};
+      o_win[w].base = {base_hi_r[w], base_lo_r[w]};
+      o_win[w].limit = {limit_hi_r[w], limit_lo_r[w]};
     end
   end
 
   assign o_stash_en = stash_en_r;
 
-  // counters; the high word takes the carry one cycle later to keep each add at 32 bits
+  // counters
+  // The events are registered first, because some arrive late from the input ports, and the
+  // high word takes the carry one cycle later to keep each add at 32 bits. The registered
+  // events are dropped by a clear, so an event in the cycle of the clear is not counted.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cnt_clr) begin
       for (int k = 0; k < NUM_CNT; k++) begin
         cnt_lo_r[k] <= '0;
         cnt_hi_r[k] <= '0;
       end
+      cnt_ev_r <= '0;
       cnt_carry_r <= '0;
     end else begin
+      cnt_ev_r <= i_cnt_ev;
       for (int k = 0; k < NUM_CNT; k++) begin
-        cnt_lo_r[k] <= cnt_lo_r[k] + 32'(i_cnt_ev[k]);
+        cnt_lo_r[k] <= cnt_lo_r[k] + 32'(cnt_ev_r[k]);
         cnt_hi_r[k] <= cnt_hi_r[k] + 32'(cnt_carry_r[k]);
-        cnt_carry_r[k] <= i_cnt_ev[k] && (&cnt_lo_r[k]);
+        cnt_carry_r[k] <= cnt_ev_r[k] && (&cnt_lo_r[k]);
       end
     end
   end
@@ -344,6 +354,11 @@ module bnt_csr
   ) && $stable(
       i_pwdata
   ));
+  a_pready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_pready |=> o_pready);
+  a_clear_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && cnt_clr |=> cnt_ev_r == '0 && cnt_carry_r == '0 && cnt_hold_r == '0);
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |-> $past(
       |(irq_status_r & irq_enable_r)
