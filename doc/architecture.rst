@@ -413,7 +413,16 @@ snp_blk bit is clear. The line it picked is left out of the following pick.
 The grant event is valid late in the cycle, once bnt_req has found an OWN outstanding for the
 tag. bnt_ord compares the grant's index with the head of every chain whose head is a starved
 line ready to commit, and it forms the other commit sources as if no grant came. The grant's
-valid then only chooses between the starved commit and that outcome.
+valid then only chooses between the starved commit and that outcome. A starved commit moves
+no chain head in its grant's cycle. The line is committed in the tracker at once, and its chain
+hops over it in the next cycle like over a committed relaxed line, so the next line of that
+chain becomes its head one cycle later than after any other commit. Each chain forms its next
+state both with and without the cycle's commit, and the grant's valid selects between the two
+last.
+
+A starved issue reserves a commit-queue entry in the cycle it is picked, late in bnt_req. The
+other commit sources are formed with the room before that reservation, and a reservation of
+the last free entry holds them in the same last select as the starved grant.
 
 A commit pushes the line into the commit queue (CQ_DEPTH entries) and passes the token on.
 The queue entry is filled in the cycle after the commit from the tracker registers, selected

@@ -114,6 +114,8 @@ module bnt_ord
   logic               strict_free;
   logic               rlx_free;
   logic [ NCHAIN-1:0] take_free;
+  logic [     TW-1:0] free_idx;
+  logic [BURST_W-1:0] free_burst;
 
   // commit queue room
   logic [  CNT_W-1:0] cq_count;
@@ -121,6 +123,8 @@ module bnt_ord
   logic [ ROOM_W-1:0] used_r;
   logic               ordinary_sel;
   logic               room;
+  logic               last_taken;
+  logic               hold;
 
   // tracker vectors
   always_comb begin
@@ -153,7 +157,8 @@ module bnt_ord
       .o_head_ready (head_ready),
       .o_head       (o_head),
       .o_head_onehot(head_onehot),
-      .i_take       (take),
+      .i_take       (take_free),
+      .i_hold       (hold),
       .o_unlink     (o_unlink)
   );
 
@@ -209,9 +214,12 @@ module bnt_ord
 
   // commit queue room, a reservation taken now counts
   // The queue count plus the reservations is kept in its own register, because the sum
-  // arrives too late for the commit select. Only constant compares are left in the cycle.
-  assign room = i_starve_take ? (used_r < ROOM_W'(CQD - 1)) : (used_r < ROOM_W'(CQD));
-  assign o_starve_ok = used_r < ROOM_W'(CQD);
+  // arrives too late for the commit select. The other commits are formed with the room before
+  // this cycle's reservation, which comes late from the request pick. A reservation of the
+  // last entry then holds them, in the same last select as the starved grant.
+  assign room = used_r < ROOM_W'(CQD);
+  assign last_taken = i_starve_take && (used_r == ROOM_W'(CQD - 1));
+  assign o_starve_ok = room;
 
   // a starved commit turns its reservation into an entry
   assign ordinary_sel = cut_sel || strict_sel || rlx_sel;
@@ -262,40 +270,36 @@ module bnt_ord
   assign cut_ok = i_wseg_done && o_head[i_wseg_idx] && (i_trk[i_wseg_idx].own == OWN_HELD) &&
       !i_trk[i_wseg_idx].upg && (&i_wseg_mask) && !i_snp_blk[i_wseg_idx] && (cq_count == '0) && room;
 
-  // one commit a cycle
+  // one commit a cycle, formed as if no grant and no reservation came
   assign strict_free = strict_any && room && !cut_ok;
   assign rlx_free = rlx_valid && room && !cut_ok && !strict_any;
-  assign cut_sel = cut_ok && !starve_sel;
-  assign strict_sel = strict_free && !starve_sel;
-  assign rlx_sel = rlx_free && !starve_sel;
+  assign hold = starve_sel || last_taken;
+  assign cut_sel = cut_ok && !hold;
+  assign strict_sel = strict_free && !hold;
+  assign rlx_sel = rlx_free && !hold;
 
   always_comb begin
-    o_commit_idx = rlx_idx;
-    if (starve_sel) begin
-      o_commit_idx = i_grant_idx;
-    end else if (cut_sel) begin
-      o_commit_idx = i_wseg_idx;
-    end else if (strict_sel) begin
-      o_commit_idx = strict_idx;
-    end
-  end
-
-  assign o_commit_valid = starve_sel || cut_sel || strict_sel || rlx_sel;
-
-  always_comb begin
+    free_idx = rlx_idx;
     for (int b = 0; b < BURST_W; b++) begin
-      o_commit_burst[b] = |(burst_bit[b] & rlx_onehot);
+      free_burst[b] = |(burst_bit[b] & rlx_onehot);
     end
-    if (starve_sel) begin
-      o_commit_burst = starve_burst;
-    end else if (cut_sel) begin
-      o_commit_burst = i_trk[i_wseg_idx].burst;
-    end else if (strict_sel) begin
-      o_commit_burst = strict_burst;
+    if (cut_ok) begin
+      free_idx   = i_wseg_idx;
+      free_burst = i_trk[i_wseg_idx].burst;
+    end else if (strict_free) begin
+      free_idx   = strict_idx;
+      free_burst = strict_burst;
     end
   end
+
+  // the grant and the reservation select last
+  assign o_commit_valid = starve_sel || ((cut_ok || strict_free || rlx_free) && !last_taken);
+  assign o_commit_idx   = starve_sel ? i_grant_idx : free_idx;
+  assign o_commit_burst = starve_sel ? starve_burst : free_burst;
 
   // chain heads that move with this commit
+  // A starved commit moves no head in its grant's cycle. Its chain hops over the committed
+  // line one cycle later, so the grant's valid only holds the other takes.
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
       take_free[c] = head_vld[c] && (
@@ -305,7 +309,7 @@ module bnt_ord
     end
   end
 
-  assign take = starve_sel ? starve_match : take_free;
+  assign take = take_free & {NCHAIN{!hold}};
 
   // commit queue and write data
   bnt_ord_cq #(

@@ -26,10 +26,17 @@ module bnt_ord_chain
     output logic [  NTRK-1:0] o_head,
     output logic [  NTRK-1:0] o_head_onehot[NCHAIN],
 
-    // the head of each set chain commits in this cycle
+    // the head of each set chain commits in this cycle, unless the commit is held
     input  logic [NCHAIN-1:0] i_take,
+    input  logic              i_hold,
     output logic [  NTRK-1:0] o_unlink
 );
+
+  // next state formed with the take, and with the take held
+  localparam int STEPS = 2;
+  localparam int STEP_TAKE = 0;
+  localparam int STEP_HOLD = 1;
+
 
   logic [NCHAIN-1:0] vld_r;
   logic [NCHAIN-1:0] nvld_r;
@@ -45,7 +52,7 @@ module bnt_ord_chain
 
   logic [NCHAIN-1:0] append;
   logic [NCHAIN-1:0] hop;
-  logic [NCHAIN-1:0] adv;
+  logic [NCHAIN-1:0] adv          [ STEPS];
   logic [NCHAIN-1:0] vld_nxt;
   logic [NCHAIN-1:0] nvld_nxt;
   logic [NCHAIN-1:0] ready_nxt;
@@ -61,12 +68,14 @@ module bnt_ord_chain
   logic [    TW-1:0] st_nhead     [NCHAIN];
   logic [    TW-1:0] head_nxt     [NCHAIN];
   logic [    TW-1:0] nhead_nxt    [NCHAIN];
+  logic [  NTRK-1:0] unlink_step  [ STEPS];
   logic [  NTRK-1:0] unlink_nxt;
   logic [  NTRK-1:0] head_vec;
+  logic [  NTRK-1:0] head_vec_step[ STEPS];
   logic [  NTRK-1:0] head_vec_nxt;
   logic [  NTRK-1:0] head_onehot  [NCHAIN];
-  logic [  NTRK-1:0] hop_in;
-  logic              alloc_head;
+  logic [  NTRK-1:0] hop_in       [ STEPS];
+  logic [ STEPS-1:0] alloc_head;
   logic              tail_vld;
   logic [    TW-1:0] tail_idx;
 
@@ -82,13 +91,14 @@ module bnt_ord_chain
   end
 
   // head moves and prefetched next head
-  // Both outcomes are formed from registers first, and the late take only selects.
+  // Both outcomes are formed from registers first, and the late take only selects. The hold
+  // arrives later still, so every next state is formed for both steps and it selects last.
   always_comb begin
-    unlink_nxt = '0;
     for (int c = 0; c < NCHAIN; c++) begin
       append[c] = i_alloc_done && (i_alloc_chain == CW'(c));
       hop[c] = |(head_onehot[c] & i_committed);
-      adv[c] = vld_r[c] && (hop[c] || i_take[c]);
+      adv[STEP_TAKE][c] = vld_r[c] && (hop[c] || i_take[c]);
+      adv[STEP_HOLD][c] = vld_r[c] && hop[c];
 
       // head moves
       if (nvld_r[c]) begin
@@ -122,37 +132,43 @@ module bnt_ord_chain
         st_nvld[c]  = 1'b1;
         st_nhead[c] = i_alloc_idx;
       end
-      st_ready[c]  = |(head_onehot[c] & i_cready);
+      st_ready[c] = |(head_onehot[c] & i_cready);
 
-      vld_nxt[c]   = adv[c] ? mv_vld[c] : st_vld[c];
-      nvld_nxt[c]  = adv[c] ? mv_nvld[c] : st_nvld[c];
-      head_nxt[c]  = adv[c] ? mv_head[c] : st_head[c];
-      nhead_nxt[c] = adv[c] ? mv_nhead[c] : st_nhead[c];
-      ready_nxt[c] = adv[c] ? mv_ready[c] : st_ready[c];
-
-      unlink_nxt   = unlink_nxt | (head_onehot[c] & {NTRK{adv[c]}});
+      vld_nxt[c] = i_hold ? (adv[STEP_HOLD][c] ? mv_vld[c] : st_vld[c]) :
+          (adv[STEP_TAKE][c] ? mv_vld[c] : st_vld[c]);
+      nvld_nxt[c] = i_hold ? (adv[STEP_HOLD][c] ? mv_nvld[c] : st_nvld[c]) :
+          (adv[STEP_TAKE][c] ? mv_nvld[c] : st_nvld[c]);
+      head_nxt[c] = i_hold ? (adv[STEP_HOLD][c] ? mv_head[c] : st_head[c]) :
+          (adv[STEP_TAKE][c] ? mv_head[c] : st_head[c]);
+      nhead_nxt[c] = i_hold ? (adv[STEP_HOLD][c] ? mv_nhead[c] : st_nhead[c]) :
+          (adv[STEP_TAKE][c] ? mv_nhead[c] : st_nhead[c]);
+      ready_nxt[c] = i_hold ? (adv[STEP_HOLD][c] ? mv_ready[c] : st_ready[c]) :
+          (adv[STEP_TAKE][c] ? mv_ready[c] : st_ready[c]);
     end
   end
 
   // head vector, changed only by the chains that move
   always_comb begin
-    hop_in = '0;
-    for (int c = 0; c < NCHAIN; c++) begin
-      if (adv[c] && nvld_r[c]) begin
-        hop_in[nhead_r[c]] = 1'b1;
+    for (int k = 0; k < STEPS; k++) begin
+      unlink_step[k] = '0;
+      hop_in[k] = '0;
+      for (int c = 0; c < NCHAIN; c++) begin
+        unlink_step[k] = unlink_step[k] | (head_onehot[c] & {NTRK{adv[k][c]}});
+        if (adv[k][c] && nvld_r[c]) begin
+          hop_in[k][nhead_r[c]] = 1'b1;
+        end
+      end
+      alloc_head[k] = i_alloc_done &&
+          (!vld_r[i_alloc_chain] || (adv[k][i_alloc_chain] && !nvld_r[i_alloc_chain]));
+      head_vec_step[k] = (head_vec_r & ~unlink_step[k]) | hop_in[k];
+      if (alloc_head[k]) begin
+        head_vec_step[k][i_alloc_idx] = 1'b1;
       end
     end
   end
 
-  assign alloc_head = i_alloc_done &&
-      (!vld_r[i_alloc_chain] || (adv[i_alloc_chain] && !nvld_r[i_alloc_chain]));
-
-  always_comb begin
-    head_vec_nxt = (head_vec_r & ~unlink_nxt) | hop_in;
-    if (alloc_head) begin
-      head_vec_nxt[i_alloc_idx] = 1'b1;
-    end
-  end
+  assign unlink_nxt   = i_hold ? unlink_step[STEP_HOLD] : unlink_step[STEP_TAKE];
+  assign head_vec_nxt = i_hold ? head_vec_step[STEP_HOLD] : head_vec_step[STEP_TAKE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,7 +267,7 @@ module bnt_ord_chain
       i_alloc_done && vld_r[c] |-> head_r[c] != i_alloc_idx && tail_r[c] != i_alloc_idx);
     a_take_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_take[c] |-> vld_r[c] && !i_committed[head_r[c]]);
+      i_take[c] && !i_hold |-> vld_r[c] && !i_committed[head_r[c]]);
     a_head_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_onehot[c] == (vld_r[c] ? (NTRK'(1) << head_r[c]) : '0));
