@@ -50,14 +50,16 @@ module bnt_ord_cq
 );
 
   // queue entry: tag, data slot, old-data slot, merged, byte enables from the mask, poison, op
-  localparam int ENTRY_W = TW + 2 * SLOT_W + 4;
-  // line fields carried from the buffer read to the output register
-  localparam int META_W = TW + LADDR_W + CORE_W + BURST_W + 2;
+  localparam int ENTRY_W = TW + 2 * SLOT_W + 3 + $bits(wd_op_e);
+  // line fields carried from the buffer read to the output register: burst, poison, op, core,
+  // line address, tag
+  localparam int META_W = BURST_W + 1 + $bits(wd_op_e) + CORE_W + LADDR_W + TW;
   localparam int LINE_W = META_W + STRB_W + DATA_W;
   // output register and two skid entries cover one buffer read in flight at line rate
-  localparam int STAGE_PLACES = 3;
-  localparam int OCC_W = 2;
-  localparam int SKID_CNT_W = 2;
+  localparam int SKID_DEPTH = 2;
+  localparam int STAGE_PLACES = SKID_DEPTH + 1;
+  localparam int OCC_W = $clog2(STAGE_PLACES + 1);
+  localparam int SKID_CNT_W = $clog2(SKID_DEPTH + 1);
 
   logic   [     CNT_W-1:0] count_r;
   logic                    post;
@@ -303,7 +305,7 @@ module bnt_ord_cq
 
   bnt_fifo #(
       .WIDTH          (LINE_W),
-      .DEPTH          (2),
+      .DEPTH          (SKID_DEPTH),
       .CHECK_IN_STABLE(1'b0)
   ) u_skid (
       .i_clk      (i_clk),
@@ -389,7 +391,7 @@ module bnt_ord_cq
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ent_vld_r |-> q_ready);
   a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_in |-> skid_count < 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_in |-> skid_count < SKID_CNT_W'(SKID_DEPTH));
   a_post_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) post |-> count_r != '0);
 
