@@ -142,32 +142,37 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 244,759, of them 40,469 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,198 um2 |
-| worst setup slack | -104 ps (target 0, missed) |
-| total negative slack | -1.0 ns |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 9 ps to spare |
+| cells | 245,631, of them 40,481 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,432 um2 |
+| worst setup slack | -89 ps (target 0, missed) |
+| total negative slack | -3.8 ns |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 0 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_csr | 1,856 | -104 | i_rready to an event counter |
-| bnt_axi_in | 9,319 | -52 | i_hp_rsp_tag to a burst's commit count |
-| bnt_ord | 6,067 | -46 | i_hp_rsp_tag to a chain's next head (starved commit in the grant's cycle) |
-| bnt_trk | 15,974 | -8 | free vector of the tracker pool |
-| bnt_req | 1,255 | 68 | request pick |
-| bnt_buf | 883 | 156 | free-slot count |
-| bnt_rd | 2,961 | 166 | |
-| bnt_snp | 2,154 | 1,359 | |
-| (inputs) | | -104 | i_rready to bnt_csr's event counter |
+| bnt_buf | 883 | -89 | bnt_req's request pick to the slot free vector |
+| bnt_ord | 6,067 | 4 | registered tag to a commit-queue entry |
+| bnt_trk | 15,974 | 7 | free vector of the tracker pool |
+| bnt_axi_in | 9,319 | 79 | i_awid to a burst's commit count |
+| bnt_req | 1,255 | 112 | request pick |
+| bnt_rd | 2,961 | 306 | |
+| bnt_csr | 1,868 | 367 | i_paddr to a stash window register |
+| bnt_snp | 2,154 | 1,383 | |
+| (inputs) | | 79 | i_awid to bnt_axi_in's burst commit count |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
 keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
 any time it has to spare there for area, so the slack timed before placement moves by
-hundreds of picoseconds between edits of unrelated logic. The last five runs gave -132 ps and
--2 ps (the two structural attempts, before the old-data merge moved into the commit queue),
+hundreds of picoseconds between edits of unrelated logic. The last seven runs gave -132 ps
+and -2 ps (the two structural attempts, before the old-data merge moved into the commit queue),
 -12 ps after that move, -290 ps after the read splitter's line-address step was split into
-two parts, and -104 ps after the read turns were added to the request pick. The miss is in the known-issues
-list.
+two parts, -104 ps after the read turns were added to the request pick, -33 ps after the
+counter events were registered and the starved commit stopped moving its chain head in the
+grant's cycle, and -89 ps after the late starved reservation was taken off the select of the
+other commits. In the last run no path from an input port misses, and every path that misses
+ends in bnt_buf, the worst ones in its slot free vector, from bnt_req's request pick. bnt_buf's
+worst slack was 216 ps in the run before, and neither unit changed between the two. The miss
+is in the known-issues list.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at any
