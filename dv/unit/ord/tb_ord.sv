@@ -186,6 +186,7 @@ module tb_ord;
   int                  n_stash;
   int                  n_merged;
   int                  n_starved_masked;
+  int                  n_last_taken;
 
   function automatic logic ready_of(int i);
     return trk[i].act && trk[i].own == OWN_HELD && !trk[i].upg && trk[i].data_done &&
@@ -589,6 +590,9 @@ module tb_ord;
       fail($sformatf("starve_ok %0b with %0d queued, %0d reserved", starve_ok, unposted, resv));
     end
 
+    // a reservation of the last queue entry, with no starved grant
+    if (starve_take && !starve_expect && unposted + resv == CQD - 1) n_last_taken++;
+
     // commit
     if (starve_expect && !(commit_valid && commit_idx == grant_idx)) begin
       fail($sformatf("starved head %0d not committed at its grant", grant_idx));
@@ -806,6 +810,7 @@ module tb_ord;
     n_stash = 0;
     n_merged = 0;
     n_starved_masked = 0;
+    n_last_taken = 0;
     force_alloc = 1'b0;
     late_data = 1'b0;
     phase = PH_RANDOM;
@@ -851,10 +856,13 @@ module tb_ord;
     if (n_starve == 0) fail("no starved commit seen");
     if (n_relaxed_early == 0) fail("no early relaxed commit seen");
     if (n_merged == 0) fail("no merged line seen");
+    // the queue fills only with more trackers than entries
+    if (NTRK > CQD && n_last_taken == 0) fail("no reservation of the last queue entry seen");
     if ($test$plusargs("verbose")) begin
       $display("commits %0d posts %0d cut %0d starved %0d relaxed early %0d stash %0d merged %0d",
                n_commit, n_post, n_cut, n_starve, n_relaxed_early, n_stash, n_merged);
       $display("starved lines with old data, sent with byte enables %0d", n_starved_masked);
+      $display("reservations of the last queue entry %0d", n_last_taken);
     end
     if (errors != 0) $fatal(1, "TEST FAILED seed=%0d errors=%0d", seed, errors);
     $display("TEST PASSED seed=%0d", seed);
