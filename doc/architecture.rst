@@ -417,8 +417,8 @@ valid then only chooses between the starved commit and that outcome. A starved c
 no chain head in its grant's cycle. The line is committed in the tracker at once, and its chain
 hops over it in the next cycle like over a committed relaxed line, so the next line of that
 chain becomes its head one cycle later than after any other commit. Each chain forms its next
-state both with and without the cycle's commit, and the grant's valid selects between the two
-last.
+state both with and without the cycle's commit, and the grant's valid picks one of the two in
+the last step.
 
 A starved issue reserves a commit-queue entry in the cycle it is picked, late in bnt_req. The
 other commit sources are formed with the room before that reservation, and a reservation of
