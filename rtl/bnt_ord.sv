@@ -376,6 +376,13 @@ module bnt_ord
   a_starve_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> resv_r != '0);
 
+  // a starved commit is its chain's head, and holds every other commit
+  a_starve_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> o_head[i_grant_idx]);
+  a_hold_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold |-> !(cut_sel || strict_sel || rlx_sel) && take == '0);
+
   // a snoop of the line cannot decide before its starved grant
   a_starve_unblocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> !i_snp_blk[i_grant_idx]);
