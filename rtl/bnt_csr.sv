@@ -359,6 +359,10 @@ module bnt_csr
   a_clear_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && cnt_clr |=> cnt_ev_r == '0 && cnt_carry_r == '0 && cnt_hold_r == '0);
+  for (genvar k = 0; k < NUM_CNT; k++) begin : g_cnt_check
+    a_carry_after_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_carry_r[k] |-> cnt_lo_r[k] == '0);
+  end
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |-> $past(
       |(irq_status_r & irq_enable_r)
