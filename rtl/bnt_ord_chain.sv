@@ -37,7 +37,6 @@ module bnt_ord_chain
   localparam int STEP_TAKE = 0;
   localparam int STEP_HOLD = 1;
 
-
   logic [NCHAIN-1:0] vld_r;
   logic [NCHAIN-1:0] nvld_r;
   logic [NCHAIN-1:0] ready_r;
