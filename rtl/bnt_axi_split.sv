@@ -32,6 +32,8 @@ module bnt_axi_split
   localparam int HIGH_W = LADDR_W - LOW_W;
   localparam int WBYTE_W = WRAP_W + OFFS_W;
   localparam int SIZE_W = 3;
+  localparam int FLAG_W = 2;
+  localparam int OUT_W = LADDR_W + BEAT_W + FLAG_W + TAG_W;
   localparam logic [SIZE_W-1:0] SIZE_LINE = SIZE_W'(OFFS_W);
   localparam logic [OFFS_W-1:0] OFFS_ONES = '1;
   localparam logic [WBYTE_W-1:0] WRAP_LINE = WBYTE_W'(LINE_BYTES - 1);
@@ -75,7 +77,6 @@ module bnt_axi_split
   logic step_last;
   logic [BEAT_W-1:0] step_beats;
   logic [LEN_W-1:0] step_rem_m1;
-  logic step_cov;
   logic [LADDR_W-1:0] laddr_inc;
   logic [WRAP_W-1:0] wrap_low;
   logic [LADDR_W-1:0] step_laddr;
@@ -89,7 +90,6 @@ module bnt_axi_split
   logic load;
 
   // output buffer, head and skid
-  localparam int OUT_W = LADDR_W + BEAT_W + 2 + TAG_W;
   logic [OUT_W-1:0] cur_out;
   logic head_vld_r;
   logic [OUT_W-1:0] head_r;
@@ -137,7 +137,6 @@ module bnt_axi_split
   assign step_last = cur_rem_m1_r <= lbm1_len;
   assign step_beats = step_full ? BEAT_W'(cur_lbm1_r) : BEAT_W'(cur_rem_m1_r);
   assign step_rem_m1 = cur_rem_m1_r - lbm1_len - 1'b1;
-  assign step_cov = step_full;
   assign low_carry = &cur_laddr_r[LOW_W-1:0];
   assign laddr_inc = {
     low_carry ? high_inc_r : cur_laddr_r[LADDR_W-1:LOW_W], cur_laddr_r[LOW_W-1:0] + 1'b1
@@ -156,8 +155,8 @@ module bnt_axi_split
 
   assign step_incr = (cur_type_r != BURST_FIXED) && (cur_type_r != BURST_WRAP);
 
-  // A step that carries into the upper address part waits one cycle when the upper part
-  // was loaded or stepped in the previous cycle, because high_inc_r then lags by a cycle.
+  // a carry into the upper part waits a cycle after that part was loaded or stepped,
+  // since high_inc_r lags it by a cycle
   assign carry_wait = step_incr && low_carry && !high_inc_ok_r && !cur_last_r;
 
   // the stepper moves on registered space only, which keeps the consumer's ready off the
@@ -190,7 +189,7 @@ module bnt_axi_split
     end else if (advance && !cur_last_r) begin
       cur_laddr_r <= step_laddr;
       cur_beats_r <= step_beats;
-      cur_cov_r <= step_cov;
+      cur_cov_r <= step_full;
       cur_last_r <= step_last;
       cur_rem_m1_r <= step_rem_m1;
     end
@@ -263,5 +262,12 @@ module bnt_axi_split
   // the skid fills only behind a held head
   a_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_vld_r |-> head_vld_r);
+
+  // burst offer held until taken
+  a_burst_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_burst_valid && !o_burst_ready |=> i_burst_valid && $stable(
+      {i_burst_addr, i_burst_len, i_burst_size, i_burst_type, i_burst_tag}
+  ));
 
 endmodule
