@@ -92,8 +92,7 @@ module bnt_axi_btab
     end
   end
 
-  // entry update
-  // Both commit outcomes are counted ahead, because the commit burst arrives late.
+  // entry update, with both commit outcomes counted ahead of the late commit burst
   always_comb begin
     for (int b = 0; b < NUM_BURST; b++) begin
       alloc_hit[b] = i_alloc_valid && (i_alloc_burst == BURST_W'(b));
@@ -229,6 +228,15 @@ module bnt_axi_btab
   a_b_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bvalid_r |-> vld_r[bidx_r] && pdone_r[bidx_r] && bsel_r[bidx_r]);
+
+  // a burst posts after it commits, and one burst at a time sits in the b register
+  a_done_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((cdone_r & ~split_r) == '0) && ((pdone_r & ~cdone_r) == '0) && ((bsel_r & ~pdone_r) == '0));
+  a_bsel_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bsel_r));
+  a_bsel_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bsel_r != '0) |-> bvalid_r);
 
   // b held until taken
   a_b_stable :
