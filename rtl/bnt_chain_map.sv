@@ -125,4 +125,18 @@ module bnt_chain_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_aw_take && aw_mapped |-> used_r[chain_r[i_aw_id]]);
 
+  // one chain and one head burst for every mapped id
+  a_chain_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      used_r
+  ) == $countones(
+      mapped_r
+  ));
+  a_head_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      head_r
+  ) == $countones(
+      mapped_r
+  ));
+
 endmodule
