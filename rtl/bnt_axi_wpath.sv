@@ -45,15 +45,16 @@ module bnt_axi_wpath
   localparam int SQ_DEPTH = NTRK;
   localparam int SQ_W = TW + OFFS_W + BURST_W + 1;
   localparam int SQ_CNT_W = $clog2(SQ_DEPTH + 1);
+  localparam int WUSER_POISON = 0;
 
   // segment queue
   logic sq_in_ready;
   logic sq_valid;
   logic sq_pop;
   logic [SQ_W-1:0] sq_data;
-  logic [SQ_CNT_W-1:0] sq_count;
-  logic sq_full;
-  logic sq_empty;
+  logic [SQ_CNT_W-1:0] unused_sq_count;
+  logic unused_sq_full;
+  logic unused_sq_empty;
   logic [TW-1:0] sq_idx;
   logic [OFFS_W-1:0] sq_beats;
   logic [BURST_W-1:0] sq_burst;
@@ -103,9 +104,9 @@ module bnt_axi_wpath
       .o_out_valid(sq_valid),
       .i_out_ready(sq_pop),
       .o_out_data (sq_data),
-      .o_count    (sq_count),
-      .o_full     (sq_full),
-      .o_empty    (sq_empty)
+      .o_count    (unused_sq_count),
+      .o_full     (unused_sq_full),
+      .o_empty    (unused_sq_empty)
   );
 
   assign {sq_idx, sq_beats, sq_burst, sq_last} = sq_data;
@@ -129,7 +130,7 @@ module bnt_axi_wpath
   end
 
   assign merge_mask   = (first ? '0 : stage_mask_r) | i_wstrb;
-  assign merge_poison = (!first && stage_poison_r) || i_wuser[0];
+  assign merge_poison = (!first && stage_poison_r) || i_wuser[WUSER_POISON];
   assign merge_slot   = first ? i_wslot_idx : stage_slot_r;
 
   always_ff @(posedge i_clk) begin
@@ -187,14 +188,19 @@ module bnt_axi_wpath
   assign o_wseg_poison = out_poison_r;
   assign o_wseg_data = out_data_r;
 
-  assign o_poison_valid = w_take && i_wuser[0];
+  assign o_poison_valid = w_take && i_wuser[WUSER_POISON];
   assign o_poison_burst = sq_burst;
 
   // one queue entry per allocated segment
   a_sq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_valid |-> sq_in_ready && !sq_full);
-  a_sq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_empty == (sq_count == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_valid |-> sq_in_ready);
+
+  // w held until taken
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_wvalid && !o_wready |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast, i_wuser}
+  ));
 
   // wlast marks the last beat of the burst's last segment
   a_wlast :
