@@ -93,8 +93,9 @@ module bnt_axi_in
 
   localparam int AQ_DEPTH = 2;
   localparam int SIZE_W = 3;
+  localparam int TYPE_W = 2;
   localparam int WTAG_W = AWUSER_W + CHAIN_W + BURST_W;
-  localparam int AQ_W = ADDR_W + LEN_W + SIZE_W + 2 + WTAG_W;
+  localparam int AQ_W = ADDR_W + LEN_W + SIZE_W + TYPE_W + WTAG_W;
   localparam int AQ_CNT_W = $clog2(AQ_DEPTH + 1);
   localparam int CMP_W = 1 << $clog2(LADDR_W);
 
@@ -117,13 +118,13 @@ module bnt_axi_in
   logic aq_valid;
   logic aq_ready;
   logic [AQ_W-1:0] aq_data;
-  logic [AQ_CNT_W-1:0] aq_count;
-  logic aq_full;
-  logic aq_empty;
+  logic [AQ_CNT_W-1:0] unused_aq_count;
+  logic unused_aq_full;
+  logic unused_aq_empty;
   logic [ADDR_W-1:0] aq_addr;
   logic [LEN_W-1:0] aq_len;
   logic [SIZE_W-1:0] aq_size;
-  logic [1:0] aq_burst;
+  logic [TYPE_W-1:0] aq_burst;
   logic [WTAG_W-1:0] aq_tag;
 
   // segments
@@ -157,7 +158,7 @@ module bnt_axi_in
   logic poison_valid;
   logic [BURST_W-1:0] poison_burst;
 
-  // ready from the first cycle after reset
+  // aw and ar ready from the first cycle after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
@@ -229,9 +230,9 @@ module bnt_axi_in
       .o_out_valid(aq_valid),
       .i_out_ready(aq_ready),
       .o_out_data (aq_data),
-      .o_count    (aq_count),
-      .o_full     (aq_full),
-      .o_empty    (aq_empty)
+      .o_count    (unused_aq_count),
+      .o_full     (unused_aq_full),
+      .o_empty    (unused_aq_empty)
   );
 
   assign {aq_addr, aq_len, aq_size, aq_burst, aq_tag} = aq_data;
@@ -354,6 +355,7 @@ module bnt_axi_in
   bnt_axi_rpath u_rpath (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_active     (active_r),
       .i_arvalid    (i_arvalid),
       .o_arready    (o_arready),
       .i_arid       (i_arid),
@@ -379,11 +381,12 @@ module bnt_axi_in
       .o_rerr_ev    (o_rerr_ev)
   );
 
-  a_aq_room :
+  // aw held until taken
+  a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_take |-> !aq_full && (aq_count < AQ_CNT_W'(AQ_DEPTH)));
-  a_aq_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aq_valid |-> !aq_empty);
+    i_rst_n && i_awvalid && !o_awready |=> i_awvalid && $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awuser}
+  ));
 
   // allocation offer held until taken
   a_alloc_stable :

@@ -3,6 +3,7 @@ module bnt_axi_rpath
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_active,
 
     // ar
     input  logic              i_arvalid,
@@ -37,6 +38,8 @@ module bnt_axi_rpath
     output logic o_rerr_ev
 );
 
+  localparam int SIZE_W = 3;
+  localparam int TYPE_W = 2;
   localparam int ARQ_DEPTH = 4;
   localparam int ARQ_PTR_W = $clog2(ARQ_DEPTH);
   localparam int ARQ_CNT_W = $clog2(ARQ_DEPTH + 1);
@@ -46,11 +49,10 @@ module bnt_axi_rpath
   localparam int RLQ_CNT_W = $clog2(RLQ_DEPTH + 1);
 
   // ar queue
-  logic active_r;
   logic [ADDR_W-1:0] arq_addr_r[ARQ_DEPTH];
   logic [LEN_W-1:0] arq_len_r[ARQ_DEPTH];
-  logic [2:0] arq_size_r[ARQ_DEPTH];
-  logic [1:0] arq_burst_r[ARQ_DEPTH];
+  logic [SIZE_W-1:0] arq_size_r[ARQ_DEPTH];
+  logic [TYPE_W-1:0] arq_burst_r[ARQ_DEPTH];
   logic [ID_W-1:0] arq_id_r[ARQ_DEPTH];
   logic [NUM_BURST-1:0] arq_wait_r[ARQ_DEPTH];
   logic [ARQ_PTR_W-1:0] arq_wptr_r;
@@ -66,10 +68,7 @@ module bnt_axi_rpath
   logic seg_ready;
   logic [LADDR_W-1:0] seg_laddr;
   logic [LEN_W-1:0] seg_beats;
-  // line coverage matters to writes only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic seg_covered;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic unused_seg_covered;
   logic seg_last;
   logic [ID_W-1:0] seg_id;
 
@@ -78,9 +77,9 @@ module bnt_axi_rpath
   logic rlq_valid;
   logic rlq_pop;
   logic [RLQ_W-1:0] rlq_data;
-  logic [RLQ_CNT_W-1:0] rlq_count;
-  logic rlq_full;
-  logic rlq_empty;
+  logic [RLQ_CNT_W-1:0] unused_rlq_count;
+  logic unused_rlq_full;
+  logic unused_rlq_empty;
   logic [ID_W-1:0] rlq_id;
   logic [LEN_W-1:0] rlq_beats;
   logic rlq_last;
@@ -97,16 +96,7 @@ module bnt_axi_rpath
   logic rlast_r;
 
   // ar acceptance
-  // ready from the first cycle after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-    end else begin
-      active_r <= 1'b1;
-    end
-  end
-
-  assign o_arready = active_r && (arq_cnt_r != ARQ_FULL);
+  assign o_arready = i_active && (arq_cnt_r != ARQ_FULL);
   assign ar_take = i_arvalid && o_arready;
 
   // head leaves once every earlier same-id write has committed
@@ -171,7 +161,7 @@ module bnt_axi_rpath
       .i_seg_ready  (seg_ready),
       .o_seg_laddr  (seg_laddr),
       .o_seg_beats  (seg_beats),
-      .o_seg_covered(seg_covered),
+      .o_seg_covered(unused_seg_covered),
       .o_seg_last   (seg_last),
       .o_seg_tag    (seg_id)
   );
@@ -193,9 +183,9 @@ module bnt_axi_rpath
       .o_out_valid(rlq_valid),
       .i_out_ready(rlq_pop),
       .o_out_data (rlq_data),
-      .o_count    (rlq_count),
-      .o_full     (rlq_full),
-      .o_empty    (rlq_empty)
+      .o_count    (unused_rlq_count),
+      .o_full     (unused_rlq_full),
+      .o_empty    (unused_rlq_empty)
   );
 
   assign {rlq_id, rlq_beats, rlq_last} = rlq_data;
@@ -237,19 +227,38 @@ module bnt_axi_rpath
   assign o_rlast = rlast_r;
   assign o_rerr_ev = rlq_pop && i_rdat_poison;
 
+  // ar queue pointers wrap at its depth
+  if (ARQ_DEPTH != (1 << ARQ_PTR_W)) begin : g_arq_check
+    $error("ARQ_DEPTH must be a power of two");
+  end
+
   a_arq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_take |-> arq_cnt_r < ARQ_FULL);
   a_arq_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arq_pop |-> arq_cnt_r != '0);
-  a_rlq_count :
+  a_arq_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rlq_empty == (rlq_count == '0)) && (rlq_full == (rlq_count == RLQ_CNT_W'(RLQ_DEPTH))));
+    (arq_cnt_r <= ARQ_FULL) && (ARQ_PTR_W'(arq_cnt_r) == arq_wptr_r - arq_rptr_r));
 
   // line data only for requested lines
   a_rdat_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_rdat_valid |-> rlq_valid);
   a_rbeat_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rlq_valid |-> rbeat_r <= rlq_beats);
+
+  // ar held until taken
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_arvalid && !o_arready |=> i_arvalid && $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}
+  ));
+
+  // line data held until its last beat is loaded
+  a_rdat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_rdat_valid && !o_rdat_ready |=> i_rdat_valid && $stable(
+      {i_rdat_data, i_rdat_poison}
+  ));
 
   // line request and r held until taken
   a_rline_stable :
