@@ -25,7 +25,7 @@ module bnt_ram_1r1w
 
   localparam int MACRO_WORDS = 128;
   localparam int MACRO_BITS = 64;
-  localparam int MACRO_AW = 7;
+  localparam int MACRO_AW = $clog2(MACRO_WORDS);
   localparam int NUM_DATA_MACRO = DATA_W / MACRO_BITS;
   localparam int BYTE_BITS = 8;
 
@@ -39,6 +39,13 @@ module bnt_ram_1r1w
   logic [  DATA_W-1:0] wbits;
   logic [  DATA_W-1:0] macro_rdata;
   logic [  STRB_W-1:0] macro_rmask;
+
+  // same-cycle write forwarding
+  logic                data_hit_r;
+  logic                mask_hit_r;
+  logic [  STRB_W-1:0] fwd_be_r;
+  logic [  DATA_W-1:0] fwd_data_r;
+  logic [  STRB_W-1:0] fwd_mask_r;
 
   assign waddr = MACRO_AW'(i_waddr);
   assign raddr = MACRO_AW'(i_raddr);
@@ -75,19 +82,12 @@ module bnt_ram_1r1w
       .raddr_in (rmask_addr),
       .waddr_in (waddr),
       .wdata_in (i_wmask),
-      .wmask_in ({MACRO_BITS{1'b1}}),
+      .wmask_in ('1),
       .rdata_out(macro_rmask)
   );
 
-  // same-cycle write forwarding
-  // The macro's behaviour on a read and write of one word in one edge is not
-  // characterized, so the written bytes are taken from a register instead.
-  logic              data_hit_r;
-  logic              mask_hit_r;
-  logic [STRB_W-1:0] fwd_be_r;
-  logic [DATA_W-1:0] fwd_data_r;
-  logic [STRB_W-1:0] fwd_mask_r;
-
+  // the macro's read of a word written at the same edge is not characterized, so the
+  // written bytes are forwarded from a register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_hit_r <= 1'b0;
@@ -123,5 +123,8 @@ module bnt_ram_1r1w
   ));
   a_waddr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wen |-> 32'(i_waddr) < DEPTH);
+  a_raddr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ren |-> (32'(i_raddr) < DEPTH) && (32'(i_rmask_addr) < DEPTH));
 
 endmodule
