@@ -54,7 +54,9 @@ module bnt_axi_btab
   logic [NUM_BURST-1:0] poison_r;
   logic [LCNT_W-1:0] ucnt_r[NUM_BURST];
   logic [LCNT_W-1:0] pcnt_r[NUM_BURST];
-  logic [NUM_BURST-1:0] cdone_r;
+  logic [NUM_BURST-1:0] commit_hit_r;
+  logic [NUM_BURST-1:0] none_left_r;
+  logic [NUM_BURST-1:0] one_left_r;
   logic [NUM_BURST-1:0] pdone_r;
   logic [NUM_BURST-1:0] bsel_r;
 
@@ -67,10 +69,8 @@ module bnt_axi_btab
   logic [NUM_BURST-1:0] alloc_hit;
   logic [NUM_BURST-1:0] split_nxt;
   logic [LCNT_W-1:0] ucnt_nxt[NUM_BURST];
-  logic [LCNT_W-1:0] ucnt_keep[NUM_BURST];
-  logic [LCNT_W-1:0] ucnt_less[NUM_BURST];
   logic [NUM_BURST-1:0] commit_hit;
-  logic [NUM_BURST-1:0] cdone_nxt;
+  logic [NUM_BURST-1:0] cdone;
   logic [LCNT_W-1:0] pcnt_nxt[NUM_BURST];
 
   logic [NUM_BURST-1:0] cand;
@@ -92,16 +92,16 @@ module bnt_axi_btab
     end
   end
 
-  // entry update, with both commit outcomes counted ahead of the late commit burst
+  // entry update
+  // the commit burst arrives late, so its decode is registered and ucnt_r takes it a cycle
+  // later, with the done flag of either outcome of that pending commit kept ready
   always_comb begin
     for (int b = 0; b < NUM_BURST; b++) begin
       alloc_hit[b] = i_alloc_valid && (i_alloc_burst == BURST_W'(b));
       split_nxt[b] = split_r[b] || (alloc_hit[b] && i_alloc_last);
-      ucnt_keep[b] = ucnt_r[b] + LCNT_W'(alloc_hit[b]);
-      ucnt_less[b] = ucnt_keep[b] - LCNT_W'(1);
       commit_hit[b] = i_commit_valid && (i_commit_burst == BURST_W'(b));
-      ucnt_nxt[b] = commit_hit[b] ? ucnt_less[b] : ucnt_keep[b];
-      cdone_nxt[b] = split_nxt[b] && (commit_hit[b] ? (ucnt_less[b] == '0) : (ucnt_keep[b] == '0));
+      ucnt_nxt[b] = ucnt_r[b] + LCNT_W'(alloc_hit[b]) - LCNT_W'(commit_hit_r[b]);
+      cdone[b] = commit_hit_r[b] ? one_left_r[b] : none_left_r[b];
       pcnt_nxt[b] = pcnt_r[b] + LCNT_W'(alloc_hit[b])
           - LCNT_W'(i_post_valid && (i_post_burst == BURST_W'(b)));
     end
@@ -112,7 +112,9 @@ module bnt_axi_btab
       vld_r <= '0;
       split_r <= '0;
       poison_r <= '0;
-      cdone_r <= '0;
+      commit_hit_r <= '0;
+      none_left_r <= '0;
+      one_left_r <= '0;
       pdone_r <= '0;
       bsel_r <= '0;
       for (int b = 0; b < NUM_BURST; b++) begin
@@ -120,27 +122,31 @@ module bnt_axi_btab
         pcnt_r[b] <= '0;
       end
     end else begin
+      commit_hit_r <= commit_hit;
       for (int b = 0; b < NUM_BURST; b++) begin
         if (i_aw_take && (o_free_idx == BURST_W'(b))) begin
           vld_r[b] <= 1'b1;
           split_r[b] <= 1'b0;
           poison_r[b] <= 1'b0;
-          cdone_r[b] <= 1'b0;
+          none_left_r[b] <= 1'b0;
+          one_left_r[b] <= 1'b0;
           pdone_r[b] <= 1'b0;
           bsel_r[b] <= 1'b0;
           ucnt_r[b] <= '0;
           pcnt_r[b] <= '0;
         end else if (b_take && (bidx_r == BURST_W'(b))) begin
-          vld_r[b]   <= 1'b0;
+          vld_r[b] <= 1'b0;
           split_r[b] <= 1'b0;
-          cdone_r[b] <= 1'b0;
+          none_left_r[b] <= 1'b0;
+          one_left_r[b] <= 1'b0;
           pdone_r[b] <= 1'b0;
-          bsel_r[b]  <= 1'b0;
+          bsel_r[b] <= 1'b0;
         end else begin
           split_r[b] <= split_nxt[b];
-          ucnt_r[b]  <= ucnt_nxt[b];
-          pcnt_r[b]  <= pcnt_nxt[b];
-          cdone_r[b] <= cdone_nxt[b];
+          ucnt_r[b] <= ucnt_nxt[b];
+          pcnt_r[b] <= pcnt_nxt[b];
+          none_left_r[b] <= split_nxt[b] && (ucnt_nxt[b] == '0);
+          one_left_r[b] <= split_nxt[b] && (ucnt_nxt[b] == LCNT_W'(1));
           pdone_r[b] <= split_nxt[b] && (pcnt_nxt[b] == '0);
           if (i_poison_valid && (i_poison_burst == BURST_W'(b))) begin
             poison_r[b] <= 1'b1;
@@ -203,7 +209,7 @@ module bnt_axi_btab
   // open bursts of the read's id, an aw of this cycle included
   always_comb begin
     for (int b = 0; b < NUM_BURST; b++) begin
-      o_ucmt[b] = vld_r[b] && !cdone_r[b];
+      o_ucmt[b] = vld_r[b] && !cdone[b];
       o_ar_wait[b] = o_ucmt[b] && (id_r[b] == i_ar_id);
     end
     if (i_aw_take && (i_aw_id == i_ar_id)) begin
@@ -218,7 +224,8 @@ module bnt_axi_btab
     i_alloc_valid |-> vld_r[i_alloc_burst] && !split_r[i_alloc_burst]);
   a_commit_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && i_commit_valid |-> vld_r[i_commit_burst] && (ucnt_r[i_commit_burst] != '0));
+    i_rst_n && i_commit_valid |-> vld_r[i_commit_burst] &&
+      (ucnt_r[i_commit_burst] > LCNT_W'(commit_hit_r[i_commit_burst])));
   a_post_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_post_valid |-> vld_r[i_post_burst] && (pcnt_r[i_post_burst] != '0));
@@ -232,7 +239,7 @@ module bnt_axi_btab
   // a burst posts after it commits, and one burst at a time sits in the b register
   a_done_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((cdone_r & ~split_r) == '0) && ((pdone_r & ~cdone_r) == '0) && ((bsel_r & ~pdone_r) == '0));
+    ((cdone & ~split_r) == '0) && ((pdone_r & ~cdone) == '0) && ((bsel_r & ~pdone_r) == '0));
   a_bsel_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bsel_r));
   a_bsel_loaded :
