@@ -263,6 +263,13 @@ module bnt_axi_split
   a_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_vld_r |-> head_vld_r);
 
+  // axi4 lengths of FIXED and WRAP bursts, which their first segment's beat count relies on
+  a_burst_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_burst_valid && (is_fixed || is_wrap) |-> (i_burst_len[LEN_W-1:WRAP_W] == '0) &&
+      (!is_wrap || ((i_burst_len[WRAP_W-1:0] != '0) &&
+      ((i_burst_len[WRAP_W-1:0] & (i_burst_len[WRAP_W-1:0] + 1'b1)) == '0))));
+
   // burst offer held until taken
   a_burst_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
