@@ -46,6 +46,7 @@ module bnt_axi_wpath
   localparam int SQ_W = TW + OFFS_W + BURST_W + 1;
   localparam int SQ_CNT_W = $clog2(SQ_DEPTH + 1);
   localparam int WUSER_POISON = 0;
+  localparam int BYTE_W = 8;
 
   // segment queue
   logic sq_in_ready;
@@ -125,7 +126,8 @@ module bnt_axi_wpath
 
   always_comb begin
     for (int i = 0; i < STRB_W; i++) begin
-      merge_data[8*i+:8] = i_wstrb[i] ? i_wdata[8*i+:8] : stage_data_r[8*i+:8];
+      merge_data[BYTE_W*i+:BYTE_W] =
+          i_wstrb[i] ? i_wdata[BYTE_W*i+:BYTE_W] : stage_data_r[BYTE_W*i+:BYTE_W];
     end
   end
 
