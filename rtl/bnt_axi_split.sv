@@ -57,7 +57,6 @@ module bnt_axi_split
   logic first_cov;
   logic first_last;
   logic [LEN_W-1:0] first_rem_m1;
-  logic [OFFS_W-1:0] first_lbm1;
 
   // current segment
   logic cur_vld_r;
@@ -116,7 +115,6 @@ module bnt_axi_split
     first_cov = 1'b0;
     first_last = 1'b1;
     first_rem_m1 = '0;
-    first_lbm1 = line_beats_m1;
     if (is_fixed) begin
       first_cov = fixed_cov;
     end else if (is_wrap && wrap_small) begin
@@ -183,7 +181,7 @@ module bnt_axi_split
       cur_last_r <= first_last;
       cur_tag_r <= i_burst_tag;
       cur_type_r <= i_burst_type;
-      cur_lbm1_r <= first_lbm1;
+      cur_lbm1_r <= line_beats_m1;
       cur_rem_m1_r <= first_rem_m1;
       cur_lmask_r <= wrap_bytes_m1[WBYTE_W-1:OFFS_W];
     end else if (advance && !cur_last_r) begin
