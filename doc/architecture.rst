@@ -320,7 +320,10 @@ design.
 
 bnt_axi_in counts commits and posts per burst. It sends B once every line of a burst has
 posted, in AW order per ID, with SLVERR when a W beat of the burst was poisoned. A burst's
-count of segments is known once the splitter has finished it.
+count of segments is known once the splitter has finished it. The burst of a commit event
+arrives late in its cycle, so bnt_axi_in registers its decode and counts it a cycle later. A
+done flag is kept ready for either outcome of that pending commit, so a read that waits on
+the burst still sees the commit in the next cycle.
 
 Requests
 ========
