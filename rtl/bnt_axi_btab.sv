@@ -126,17 +126,11 @@ module bnt_axi_btab
       for (int b = 0; b < NUM_BURST; b++) begin
         if (i_aw_take && (o_free_idx == BURST_W'(b))) begin
           vld_r[b] <= 1'b1;
-          split_r[b] <= 1'b0;
-          poison_r[b] <= 1'b0;
-          none_left_r[b] <= 1'b0;
-          one_left_r[b] <= 1'b0;
-          pdone_r[b] <= 1'b0;
-          bsel_r[b] <= 1'b0;
-          ucnt_r[b] <= '0;
-          pcnt_r[b] <= '0;
-        end else if (b_take && (bidx_r == BURST_W'(b))) begin
+        end
+        if (b_take && (bidx_r == BURST_W'(b))) begin
           vld_r[b] <= 1'b0;
           split_r[b] <= 1'b0;
+          poison_r[b] <= 1'b0;
           none_left_r[b] <= 1'b0;
           one_left_r[b] <= 1'b0;
           pdone_r[b] <= 1'b0;
@@ -235,6 +229,14 @@ module bnt_axi_btab
   a_b_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bvalid_r |-> vld_r[bidx_r] && pdone_r[bidx_r] && bsel_r[bidx_r]);
+
+  // a burst leaves the table with its counts at zero, and a free entry holds no flags
+  a_free_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_take |-> (ucnt_r[bidx_r] == '0) && (pcnt_r[bidx_r] == '0) && !commit_hit_r[bidx_r]);
+  a_free_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((split_r | poison_r | none_left_r | one_left_r | pdone_r | bsel_r) & ~vld_r) == '0);
 
   // a burst posts after it commits, and one burst at a time sits in the b register
   a_done_order :
