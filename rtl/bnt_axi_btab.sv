@@ -66,6 +66,7 @@ module bnt_axi_btab
   logic bpoison_r;
   logic [BURST_W-1:0] bidx_r;
 
+  logic [NUM_BURST-1:0] free_vec;
   logic [NUM_BURST-1:0] alloc_hit;
   logic [NUM_BURST-1:0] split_nxt;
   logic [LCNT_W-1:0] ucnt_nxt[NUM_BURST];
@@ -80,14 +81,25 @@ module bnt_axi_btab
   logic b_load;
   logic b_take;
 
+  // lowest set bit, with the bits above it found in log depth
+  function automatic logic [NUM_BURST-1:0] lowest(input logic [NUM_BURST-1:0] vec);
+    logic [NUM_BURST-1:0] above;
+    above = vec << 1;
+    for (int s = 1; s < NUM_BURST; s = s * 2) begin
+      above = above | (above << s);
+    end
+    return vec & ~above;
+  endfunction
+
   // lowest free entry
+  assign free_vec  = lowest(~vld_r);
+  assign o_free_ok = !(&vld_r);
+
   always_comb begin
     o_free_idx = '0;
-    o_free_ok  = 1'b0;
-    for (int b = NUM_BURST - 1; b >= 0; b--) begin
-      if (!vld_r[b]) begin
-        o_free_idx = BURST_W'(b);
-        o_free_ok  = 1'b1;
+    for (int b = 0; b < NUM_BURST; b++) begin
+      if (free_vec[b]) begin
+        o_free_idx = o_free_idx | BURST_W'(b);
       end
     end
   end
@@ -124,7 +136,7 @@ module bnt_axi_btab
     end else begin
       commit_hit_r <= commit_hit;
       for (int b = 0; b < NUM_BURST; b++) begin
-        if (i_aw_take && (o_free_idx == BURST_W'(b))) begin
+        if (i_aw_take && free_vec[b]) begin
           vld_r[b] <= 1'b1;
         end
         if (b_take && (bidx_r == BURST_W'(b))) begin
@@ -154,8 +166,10 @@ module bnt_axi_btab
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_aw_take) begin
-      id_r[o_free_idx] <= i_aw_id;
+    for (int b = 0; b < NUM_BURST; b++) begin
+      if (i_aw_take && free_vec[b]) begin
+        id_r[b] <= i_aw_id;
+      end
     end
   end
 
@@ -207,12 +221,16 @@ module bnt_axi_btab
       o_ar_wait[b] = o_ucmt[b] && (id_r[b] == i_ar_id);
     end
     if (i_aw_take && (i_aw_id == i_ar_id)) begin
-      o_ar_wait[o_free_idx] = 1'b1;
+      o_ar_wait = o_ar_wait | free_vec;
     end
   end
 
   a_aw_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_take |-> o_free_ok);
+  a_free_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(free_vec));
+  a_free_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok == (free_vec != '0));
   a_alloc_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> vld_r[i_alloc_burst] && !split_r[i_alloc_burst]);
