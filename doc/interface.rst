@@ -300,8 +300,9 @@ A line is stashed (sent as WR_STASH) when all of these hold:
 
 Every other line is sent as WB. The stash decision uses CTRL and the windows as they are when
 the line is split from its burst. A change made by APB applies to every burst whose AW
-handshake comes after the APB access, and either setting may apply to lines of bursts that are
-being split during it.
+handshake comes after the APB access. Either setting may apply to the lines of a burst whose
+AW was handshaken before the access and whose last line had not been split when it was made,
+including a burst still queued behind one being split.
 
 Write order and B
 -----------------
@@ -310,7 +311,9 @@ Every AXI ID with write bursts outstanding is mapped to one of NCHAIN ordering c
 burst whose ID has no burst outstanding takes a free chain. An AW whose ID needs a chain
 waits, with o_awready low, while all NCHAIN chains are in use. A chain is freed when its ID
 has no burst outstanding. A burst is outstanding from its AW handshake to its B handshake.
-AW also waits while NUM_BURST bursts are outstanding. The AW channel is served in order, so an
+AW also waits while NUM_BURST bursts are outstanding, and while two accepted bursts wait to
+be split behind the one being split, so that a long burst can hold AW for up to one cycle per
+line. The AW channel is served in order, so an
 AW that waits holds every later AW, and the W beats of a waiting burst are held with it.
 
 B is returned for a burst after every line of the burst has posted, no earlier than the cycle
