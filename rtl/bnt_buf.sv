@@ -59,14 +59,16 @@ module bnt_buf
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
 
   // W leaves OLD_SLOT_RESERVE slots for old data, so lines that hold their data can always
-  // take an old-data slot; reads leave the same reserve. The count includes the three offers,
-  // and an old-data offer loads the second free slot of the vector, so it needs more than
-  // five to find one that no other offer takes in the same cycle.
+  // take an old-data slot, and reads leave the same reserve. The count includes the offers.
+  // The offers load the lowest, the second and the highest free slot, so the old-data offer
+  // needs NUM_OFFER free slots besides the offers counted, more than five in all. A reserve of
+  // at least NUM_OFFER keeps a free slot to load the data offer whenever it is taken.
+  localparam int NUM_OFFER = 3;
   localparam logic [CNT_W-1:0] DATA_MIN = CNT_W'(OLD_SLOT_RESERVE);
   localparam logic [CNT_W-1:0] READ_MIN = CNT_W'(OLD_SLOT_RESERVE + 2);
-  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(5);
+  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(2 * NUM_OFFER - 1);
 
-  if (NSLOT > (1 << SLOT_W) || OLD_SLOT_RESERVE < 3 || NSLOT <= OLD_SLOT_RESERVE + 2)
+  if (NSLOT > (1 << SLOT_W) || OLD_SLOT_RESERVE < NUM_OFFER || NSLOT <= OLD_SLOT_RESERVE + 2)
   begin : g_param_check
     $error("bnt_buf: slot count and reserve do not fit");
   end
@@ -454,6 +456,25 @@ module bnt_buf
   a_rslot_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rslot_take |-> free_cnt_r > READ_MIN);
 
+  // a take always loads a new offer
+  a_wtake_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wslot_take |-> data_offer_load);
+  a_otake_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_oslot_take |-> old_offer_load);
+  a_rtake_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rslot_take |-> read_offer_load);
+
+  // writes and reads of held slots only
+  a_ind_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ind_valid |-> !free_r[i_ind_slot] && !offered[i_ind_slot]);
+  a_wseg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wseg_wr |-> !free_r[i_wseg_slot] && !offered[i_wseg_slot]);
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_en |-> !free_r[rd_slot] && !offered[rd_slot]);
+
   // port arbitration
   a_read_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({gnt_snp, gnt_cq, gnt_r}));
@@ -464,7 +485,7 @@ module bnt_buf
   a_wseg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wseg_valid && !o_wseg_ready |=> i_wseg_valid && $stable(
-      i_wseg_slot
+      {i_wseg_slot, i_wseg_mask, i_wseg_poison, i_wseg_data}
   ));
   a_cbuf_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -476,5 +497,7 @@ module bnt_buf
     i_rbuf_req && !o_rbuf_gnt |=> i_rbuf_req && $stable(
       i_rbuf_slot
   ));
+  a_age_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_age_r <= AGE_MAX);
 
 endmodule
