@@ -242,6 +242,9 @@ module bnt_snp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_empty == !rq_valid);
   a_full_no_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_full |-> !o_hp_snp_ready);
+  a_ready_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r && !o_hp_snp_ready |-> in_flight == CREDIT_W'(RQ_DEPTH));
 
   // snoop response channel
   a_sr_stable :
