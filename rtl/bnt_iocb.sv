@@ -691,5 +691,45 @@ module bnt_iocb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ind_valid |-> $past(
       grantd_valid || rdd_valid
   ));
+  a_alloc_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_valid |-> 32'(alloc_seg.chain) < NCHAIN);
+
+  // sent messages held until their handshake
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_hp_req_valid && !i_hp_req_ready |=> o_hp_req_valid && $stable(
+      {o_hp_req_op, o_hp_req_tag, o_hp_req_addr}
+  ));
+  a_wd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_hp_wd_valid && !i_hp_wd_ready |=> o_hp_wd_valid && $stable(
+      {o_hp_wd_op, o_hp_wd_tag, o_hp_wd_addr, o_hp_wd_be, o_hp_wd_core, o_hp_wd_poison, o_hp_wd_data}
+  ));
+  a_sr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_hp_sr_valid && !i_hp_sr_ready |=> o_hp_sr_valid && $stable(
+      {o_hp_sr_op, o_hp_sr_tag, o_hp_sr_poison, o_hp_sr_data}
+  ));
+  a_b_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_bvalid && !i_bready |=> o_bvalid && $stable(
+      {o_bid, o_bresp}
+  ));
+  a_r_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_rvalid && !i_rready |=> o_rvalid && $stable(
+      {o_rid, o_rdata, o_rresp, o_rlast}
+  ));
+
+  // port states in reset and in the first cycle after it
+  a_reset_ports :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_awready && !o_wready && !o_bvalid &&
+    !o_arready && !o_rvalid && !o_pready && !o_pslverr && !o_irq && !o_hp_active &&
+    !o_hp_req_valid && !o_hp_wd_valid && !o_hp_snp_ready && !o_hp_sr_valid &&
+    !o_hp_rsp_ready && !o_hp_rd_ready);
+  a_first_ports :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> o_awready && o_arready && o_pready &&
+    o_hp_active && o_hp_snp_ready && o_hp_rsp_ready && o_hp_rd_ready);
 
 endmodule
