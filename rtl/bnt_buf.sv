@@ -73,37 +73,6 @@ module bnt_buf
     $error("bnt_buf: slot count and reserve do not fit");
   end
 
-  // bits at and above the lowest set bit
-  function automatic logic [NSLOT-1:0] fill_up(input logic [NSLOT-1:0] vec);
-    logic [NSLOT-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < NSLOT; s = s * 2) begin
-      acc = acc | (acc << s);
-    end
-    return acc;
-  endfunction
-
-  // bits at and below the highest set bit
-  function automatic logic [NSLOT-1:0] fill_down(input logic [NSLOT-1:0] vec);
-    logic [NSLOT-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < NSLOT; s = s * 2) begin
-      acc = acc | (acc >> s);
-    end
-    return acc;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] encode(input logic [NSLOT-1:0] onehot);
-    logic [SLOT_W-1:0] idx;
-    idx = '0;
-    for (int s = 0; s < NSLOT; s++) begin
-      if (onehot[s]) begin
-        idx = idx | SLOT_W'(s);
-      end
-    end
-    return idx;
-  endfunction
-
   function automatic logic [NSLOT-1:0] decode(input logic [SLOT_W-1:0] idx);
     logic [NSLOT-1:0] vec;
     vec = '0;
@@ -128,6 +97,7 @@ module bnt_buf
   logic              above_read;
   logic              above_old;
   logic [ NSLOT-1:0] pick_low;
+  logic [ NSLOT-1:0] free_rest;
   logic [ NSLOT-1:0] pick_second;
   logic [ NSLOT-1:0] pick_high;
   logic              any_free;
@@ -145,9 +115,10 @@ module bnt_buf
 
   // slot picks from the registered free vector
   assign any_free = |free_r;
-  assign pick_low = free_r & ~(fill_up(free_r) << 1);
-  assign pick_second = (free_r & ~pick_low) & ~(fill_up(free_r & ~pick_low) << 1);
-  assign pick_high = free_r & ~(fill_down(free_r) >> 1);
+  assign pick_low = free_r & ~(NSLOT'(vector_fill_up(VECTOR_W'(free_r), NSLOT)) << 1);
+  assign free_rest = free_r & ~pick_low;
+  assign pick_second = free_rest & ~(NSLOT'(vector_fill_up(VECTOR_W'(free_rest), NSLOT)) << 1);
+  assign pick_high = free_r & ~(NSLOT'(vector_fill_down(VECTOR_W'(free_r), NSLOT)) >> 1);
   assign above_data = (free_cnt_r > DATA_MIN);
   assign above_read = (free_cnt_r > READ_MIN);
   assign above_old = (free_cnt_r > OLD_MIN);
@@ -239,13 +210,13 @@ module bnt_buf
 
   always_ff @(posedge i_clk) begin
     if (data_offer_load) begin
-      data_offer_idx_r <= encode(pick_low);
+      data_offer_idx_r <= SLOT_W'(vector_encode(VECTOR_W'(pick_low), NSLOT));
     end
     if (old_offer_load) begin
-      old_offer_idx_r <= encode(pick_second);
+      old_offer_idx_r <= SLOT_W'(vector_encode(VECTOR_W'(pick_second), NSLOT));
     end
     if (read_offer_load) begin
-      read_offer_idx_r <= encode(pick_high);
+      read_offer_idx_r <= SLOT_W'(vector_encode(VECTOR_W'(pick_high), NSLOT));
     end
   end
 

@@ -177,4 +177,47 @@ package bnt_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h424e_5401;
 
+  // vector helpers
+  // A vector of width bits is passed zero-extended to VECTOR_W bits, and the caller keeps the
+  // low width bits of the result. The loops stop at width, which keeps simulation fast.
+  // These are functions of the package, not of a parameterized class, because Yosys's slang
+  // front end fails on two widths of one class in a design.
+  localparam int VECTOR_W = 256;
+  localparam int VECTOR_IDX_W = $clog2(VECTOR_W);
+
+  // bits at and above the lowest set bit, log depth
+  function automatic logic [VECTOR_W-1:0] vector_fill_up(input logic [VECTOR_W-1:0] vec,
+                                                         input int width);
+    logic [VECTOR_W-1:0] acc;
+    acc = vec;
+    for (int s = 1; s < width; s = s * 2) begin
+      acc = acc | (acc << s);
+    end
+    return acc;
+  endfunction
+
+  // bits at and below the highest set bit, log depth
+  function automatic logic [VECTOR_W-1:0] vector_fill_down(input logic [VECTOR_W-1:0] vec,
+                                                           input int width);
+    logic [VECTOR_W-1:0] acc;
+    acc = vec;
+    for (int s = 1; s < width; s = s * 2) begin
+      acc = acc | (acc >> s);
+    end
+    return acc;
+  endfunction
+
+  // one-hot to index
+  function automatic logic [VECTOR_IDX_W-1:0] vector_encode(input logic [VECTOR_W-1:0] onehot,
+                                                            input int width);
+    logic [VECTOR_IDX_W-1:0] acc;
+    acc = '0;
+    for (int i = 0; i < width; i++) begin
+      if (onehot[i]) begin
+        acc = acc | VECTOR_IDX_W'(i);
+      end
+    end
+    return acc;
+  endfunction
+
 endpackage

@@ -1,4 +1,6 @@
-module bnt_rr_arb #(
+module bnt_rr_arb
+  import bnt_pkg::*;
+#(
     parameter int N = 4,
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
@@ -20,67 +22,9 @@ module bnt_rr_arb #(
   localparam int NPAD = NGRP * GROUP;
   localparam bit GROUPED = N > 2 * GROUP;
 
-  // bits at and above the lowest set bit, log depth
-  function automatic logic [N-1:0] fill_up(input logic [N-1:0] vec);
-    logic [N-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < N; s = s * 2) begin
-      acc = acc | (acc << s);
-    end
-    return acc;
-  endfunction
-
-  function automatic logic [GROUP-1:0] fill_group(input logic [GROUP-1:0] vec);
-    logic [GROUP-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < GROUP; s = s * 2) begin
-      acc = acc | (acc << s);
-    end
-    return acc;
-  endfunction
-
-  function automatic logic [NGRP-1:0] fill_groups(input logic [NGRP-1:0] vec);
-    logic [NGRP-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < NGRP; s = s * 2) begin
-      acc = acc | (acc << s);
-    end
-    return acc;
-  endfunction
-
-  // one-hot to index
-  function automatic logic [IDX_W-1:0] encode(input logic [N-1:0] onehot);
-    logic [IDX_W-1:0] acc;
-    acc = '0;
-    for (int i = 0; i < N; i++) begin
-      if (onehot[i]) begin
-        acc = acc | IDX_W'(i);
-      end
-    end
-    return acc;
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] encode_group(input logic [GROUP-1:0] onehot);
-    logic [GROUP_W-1:0] acc;
-    acc = '0;
-    for (int i = 0; i < GROUP; i++) begin
-      if (onehot[i]) begin
-        acc = acc | GROUP_W'(i);
-      end
-    end
-    return acc;
-  endfunction
-
-  function automatic logic [NGRP_W-1:0] encode_groups(input logic [NGRP-1:0] onehot);
-    logic [NGRP_W-1:0] acc;
-    acc = '0;
-    for (int i = 0; i < NGRP; i++) begin
-      if (onehot[i]) begin
-        acc = acc | NGRP_W'(i);
-      end
-    end
-    return acc;
-  endfunction
+  if (N > VECTOR_W) begin : g_param_check
+    $error("bnt_rr_arb: more requests than the vector helpers take");
+  end
 
   logic [N-1:0] mask_r;
   logic [N-1:0] mask_nxt;
@@ -95,16 +39,20 @@ module bnt_rr_arb #(
     logic [N-1:0] fill_all;
     logic [N-1:0] gnt_hi;
     logic [N-1:0] gnt_all;
+    logic [IDX_W-1:0] idx_hi;
+    logic [IDX_W-1:0] idx_all;
 
-    assign fill_hi = fill_up(req_hi);
-    assign fill_all = fill_up(i_req);
+    assign fill_hi = N'(vector_fill_up(VECTOR_W'(req_hi), N));
+    assign fill_all = N'(vector_fill_up(VECTOR_W'(i_req), N));
     assign gnt_hi = req_hi & ~(fill_hi << 1);
     assign gnt_all = i_req & ~(fill_all << 1);
 
     assign o_gnt = (|req_hi) ? gnt_hi : gnt_all;
 
     // grant index, encoded on both sides of the select to keep the select narrow
-    assign o_gnt_idx = (|req_hi) ? encode(gnt_hi) : encode(gnt_all);
+    assign idx_hi = IDX_W'(vector_encode(VECTOR_W'(gnt_hi), N));
+    assign idx_all = IDX_W'(vector_encode(VECTOR_W'(gnt_all), N));
+    assign o_gnt_idx = (|req_hi) ? idx_hi : idx_all;
 
     // The bits at and above a grant are the fill of the vector it was picked from, so the
     // fill is reused instead of filling the grant again.
@@ -119,8 +67,8 @@ module bnt_rr_arb #(
     logic [   NPAD-1:0] mask_pad;
     logic [   NGRP-1:0] any_hi;
     logic [   NGRP-1:0] any_all;
-    logic [  GROUP-1:0] local_fill   [NGRP];
-    logic [  GROUP-1:0] local_first  [NGRP];
+    logic [  GROUP-1:0] local_fill    [NGRP];
+    logic [  GROUP-1:0] local_first   [NGRP];
     logic [   NGRP-1:0] top_fill_hi;
     logic [   NGRP-1:0] top_fill_all;
     logic               hi_any;
@@ -128,6 +76,10 @@ module bnt_rr_arb #(
     logic [   NGRP-1:0] top_any;
     logic [   NGRP-1:0] top_win;
     logic [   NGRP-1:0] top_above;
+    logic [   NGRP-1:0] top_first_hi;
+    logic [   NGRP-1:0] top_first_all;
+    logic [ NGRP_W-1:0] top_idx_hi;
+    logic [ NGRP_W-1:0] top_idx_all;
     logic [ NGRP_W-1:0] top_idx;
     logic [GROUP_W-1:0] local_idx;
 
@@ -145,13 +97,13 @@ module bnt_rr_arb #(
       assign any_hi[k] = |grp_hi;
       assign any_all[k] = |grp_all;
       assign grp_req = any_hi[k] ? grp_hi : grp_all;
-      assign local_fill[k] = fill_group(grp_req);
+      assign local_fill[k] = GROUP'(vector_fill_up(VECTOR_W'(grp_req), GROUP));
       assign local_first[k] = grp_req & ~(local_fill[k] << 1);
     end
 
     // first group
-    assign top_fill_hi = fill_groups(any_hi);
-    assign top_fill_all = fill_groups(any_all);
+    assign top_fill_hi = NGRP'(vector_fill_up(VECTOR_W'(any_hi), NGRP));
+    assign top_fill_all = NGRP'(vector_fill_up(VECTOR_W'(any_all), NGRP));
     assign hi_any = |any_hi;
     assign top_fill = hi_any ? top_fill_hi : top_fill_all;
     assign top_any = hi_any ? any_hi : any_all;
@@ -169,16 +121,16 @@ module bnt_rr_arb #(
       local_idx = '0;
       for (int k = 0; k < NGRP; k++) begin
         if (top_win[k]) begin
-          local_idx = local_idx | encode_group(local_first[k]);
+          local_idx = local_idx | GROUP_W'(vector_encode(VECTOR_W'(local_first[k]), GROUP));
         end
       end
     end
 
-    assign top_idx = hi_any ? encode_groups(
-        top_fill_hi & ~(top_fill_hi << 1)
-    ) : encode_groups(
-        top_fill_all & ~(top_fill_all << 1)
-    );
+    assign top_first_hi = top_fill_hi & ~(top_fill_hi << 1);
+    assign top_first_all = top_fill_all & ~(top_fill_all << 1);
+    assign top_idx_hi = NGRP_W'(vector_encode(VECTOR_W'(top_first_hi), NGRP));
+    assign top_idx_all = NGRP_W'(vector_encode(VECTOR_W'(top_first_all), NGRP));
+    assign top_idx = hi_any ? top_idx_hi : top_idx_all;
 
     assign o_gnt = gnt_pad[N-1:0];
     assign o_gnt_idx = IDX_W'({top_idx, local_idx});
@@ -197,6 +149,19 @@ module bnt_rr_arb #(
     end
   end
 
+  // one flat round robin, the reference of every pick
+  logic [    N-1:0] flat_fill_hi;
+  logic [    N-1:0] flat_fill_all;
+  logic [    N-1:0] flat_gnt;
+  logic [    N-1:0] gnt_fill;
+  logic [IDX_W-1:0] gnt_idx;
+
+  assign flat_fill_hi = N'(vector_fill_up(VECTOR_W'(req_hi), N));
+  assign flat_fill_all = N'(vector_fill_up(VECTOR_W'(i_req), N));
+  assign flat_gnt = (|req_hi) ? (req_hi & ~(flat_fill_hi << 1)) : (i_req & ~(flat_fill_all << 1));
+  assign gnt_fill = N'(vector_fill_up(VECTOR_W'(o_gnt), N));
+  assign gnt_idx = IDX_W'(vector_encode(VECTOR_W'(o_gnt), N));
+
   a_gnt_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
   a_gnt_subset :
@@ -204,18 +169,11 @@ module bnt_rr_arb #(
   a_gnt_when_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> (|o_gnt));
   a_gnt_round_robin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gnt == ((|req_hi) ? (req_hi & ~(fill_up(
-      req_hi
-  ) << 1)) : (i_req & ~(fill_up(
-      i_req
-  ) << 1))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gnt == flat_gnt);
   a_gnt_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> o_gnt_idx == encode(o_gnt));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> o_gnt_idx == gnt_idx);
   a_fill_of_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> mask_nxt == (fill_up(
-      o_gnt
-  ) << 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> mask_nxt == (gnt_fill << 1));
   a_advance_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_gnt_valid);
 
