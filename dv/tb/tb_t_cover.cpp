@@ -55,7 +55,7 @@ TB_TEST(t_cover_aged_read, 800000) {
   const uint64_t base = 0xE10000;
   const int bursts = 48;
   const int lines = 8;
-  const uint64_t hold_start = env.cycle() + 300;
+  const uint64_t hold_start = env.cycle() + 1;
   const uint64_t hold_cycles = 400;
   env.home.config().wd_hold.push_back({hold_start, hold_cycles});
 
@@ -84,6 +84,57 @@ TB_TEST(t_cover_aged_read, 800000) {
          static_cast<unsigned long long>(home_reads), static_cast<unsigned long long>(buffer_reads));
   note(env, "%llu of 4 read lines from the buffer, issued %zu lines past the last posted line",
        static_cast<unsigned long long>(buffer_reads), queued);
+}
+
+// In rounds, the write-data channel is held while the commit queue fills, and a partial line
+// waits with the old data of its GRANT_D behind 64 lines of its own ID. When the channel
+// opens, reads of lines in the queue wait behind the queue's buffer reads until they age, and
+// an agent read snoops the partial line, one cycle later each round, so that its INV_DATA read
+// meets an aged read in one of them.
+TB_TEST(t_cover_aged_snoop, 400000) {
+  start(env);
+  const uint64_t base = 0xE50000;
+  const int rounds = 32;
+  const int bursts = 48;
+  const int ahead_bursts = 8;
+  const int lines = 8;
+  const uint64_t hold_cycles = 400;
+  size_t posted = 0;
+  uint64_t answers[4] = {0, 0, 0, 0};
+  env.home.post_hooks.push_back([&](uint64_t, const WdEvent&, uint64_t) { posted++; });
+  env.home.answer_hooks.push_back([&](uint64_t, uint64_t, int op) { answers[op & 3]++; });
+
+  for (int round = 0; round < rounds; round++) {
+    const uint64_t first = base + static_cast<uint64_t>(round) * 0x400;
+    const uint64_t ahead = first + 0x200;
+    const uint64_t partial = first + 0x3ff;
+    const uint64_t hold_start = env.cycle() + 1;
+    env.home.config().wd_hold.push_back({hold_start, hold_cycles});
+    const size_t posted_before = posted;
+
+    std::vector<uint64_t> order;
+    for (int k = 0; k < ahead_bursts; k++) {
+      env.axi.write(env.axi.make_lines(11, ahead + lines * k, lines, 0, env.rng));
+      for (int i = 0; i < lines; i++) order.push_back(ahead + lines * k + i);
+    }
+    env.axi.write(env.axi.make_write(11, addr_of(partial) + 16, 0, 4, kBurstIncr, 0, env.rng));
+    for (int k = 0; k < bursts; k++) env.axi.write(env.axi.make_lines(7, first + lines * k, lines, 0, env.rng));
+    const size_t total = static_cast<size_t>((bursts + ahead_bursts) * lines + 1);
+
+    env.run_until([&] { return env.cycle() >= hold_start + hold_cycles - 2; }, 100000, "the end of the hold");
+    for (size_t index : {8, 16}) env.axi.read(read_of(9, addr_of(order[index]), 0));
+    env.agents.read_at(4, partial, env.cycle() + 16 + round);
+    env.run_until([&] { return posted - posted_before == total; }, 100000, "the lines of the round");
+  }
+  settle(env);
+
+  // a snoop that comes after the partial line's commit is answered WB_PEND
+  expect(env, answers[kSrInvData] >= static_cast<uint64_t>(rounds) / 2,
+         "%llu INV_DATA answers over %d rounds, expected at least half",
+         static_cast<unsigned long long>(answers[kSrInvData]), rounds);
+  note(env, "%llu INV_DATA and %llu WB_PEND answers over %d rounds",
+       static_cast<unsigned long long>(answers[kSrInvData]), static_cast<unsigned long long>(answers[kSrWbPend]),
+       rounds);
 }
 
 // poison on the first, a middle and the last beat of multi-beat bursts, and on a single beat
