@@ -53,8 +53,8 @@ Units
    * - bnt_csr
      - APB registers, stash windows, counters and interrupts.
 
-Shared types, opcodes and sizes are in bnt_pkg. The top level bnt_iocb wires the units and
-holds the o_hp_active register.
+Shared types, opcodes, sizes and the fill and encode helpers are in bnt_pkg. The top level
+bnt_iocb wires the units and holds the o_hp_active register.
 
 .. list-table:: What passes between units
    :header-rows: 1
