@@ -59,48 +59,19 @@ module bnt_buf
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
 
   // W leaves OLD_SLOT_RESERVE slots for old data, so lines that hold their data can always
-  // take an old-data slot; reads leave the same reserve. The count includes the three offers,
-  // and an old-data offer loads the second free slot of the vector, so it needs more than
-  // five to find one that no other offer takes in the same cycle.
+  // take an old-data slot, and reads leave the same reserve. The count includes the offers.
+  // The offers load the lowest, the second and the highest free slot, so the old-data offer
+  // needs NUM_OFFER free slots besides the offers counted, more than five in all. A reserve of
+  // at least NUM_OFFER keeps a free slot to load the data offer whenever it is taken.
+  localparam int NUM_OFFER = 3;
   localparam logic [CNT_W-1:0] DATA_MIN = CNT_W'(OLD_SLOT_RESERVE);
   localparam logic [CNT_W-1:0] READ_MIN = CNT_W'(OLD_SLOT_RESERVE + 2);
-  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(5);
+  localparam logic [CNT_W-1:0] OLD_MIN = CNT_W'(2 * NUM_OFFER - 1);
 
-  if (NSLOT > (1 << SLOT_W) || OLD_SLOT_RESERVE < 3 || NSLOT <= OLD_SLOT_RESERVE + 2)
+  if (NSLOT > (1 << SLOT_W) || OLD_SLOT_RESERVE < NUM_OFFER || NSLOT <= OLD_SLOT_RESERVE + 2)
   begin : g_param_check
     $error("bnt_buf: slot count and reserve do not fit");
   end
-
-  // bits at and above the lowest set bit
-  function automatic logic [NSLOT-1:0] fill_up(input logic [NSLOT-1:0] vec);
-    logic [NSLOT-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < NSLOT; s = s * 2) begin
-      acc = acc | (acc << s);
-    end
-    return acc;
-  endfunction
-
-  // bits at and below the highest set bit
-  function automatic logic [NSLOT-1:0] fill_down(input logic [NSLOT-1:0] vec);
-    logic [NSLOT-1:0] acc;
-    acc = vec;
-    for (int s = 1; s < NSLOT; s = s * 2) begin
-      acc = acc | (acc >> s);
-    end
-    return acc;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] encode(input logic [NSLOT-1:0] onehot);
-    logic [SLOT_W-1:0] idx;
-    idx = '0;
-    for (int s = 0; s < NSLOT; s++) begin
-      if (onehot[s]) begin
-        idx = idx | SLOT_W'(s);
-      end
-    end
-    return idx;
-  endfunction
 
   function automatic logic [NSLOT-1:0] decode(input logic [SLOT_W-1:0] idx);
     logic [NSLOT-1:0] vec;
@@ -126,6 +97,7 @@ module bnt_buf
   logic              above_read;
   logic              above_old;
   logic [ NSLOT-1:0] pick_low;
+  logic [ NSLOT-1:0] free_rest;
   logic [ NSLOT-1:0] pick_second;
   logic [ NSLOT-1:0] pick_high;
   logic              any_free;
@@ -143,9 +115,10 @@ module bnt_buf
 
   // slot picks from the registered free vector
   assign any_free = |free_r;
-  assign pick_low = free_r & ~(fill_up(free_r) << 1);
-  assign pick_second = (free_r & ~pick_low) & ~(fill_up(free_r & ~pick_low) << 1);
-  assign pick_high = free_r & ~(fill_down(free_r) >> 1);
+  assign pick_low = free_r & ~(NSLOT'(vector_fill_up(VECTOR_W'(free_r), NSLOT)) << 1);
+  assign free_rest = free_r & ~pick_low;
+  assign pick_second = free_rest & ~(NSLOT'(vector_fill_up(VECTOR_W'(free_rest), NSLOT)) << 1);
+  assign pick_high = free_r & ~(NSLOT'(vector_fill_down(VECTOR_W'(free_r), NSLOT)) >> 1);
   assign above_data = (free_cnt_r > DATA_MIN);
   assign above_read = (free_cnt_r > READ_MIN);
   assign above_old = (free_cnt_r > OLD_MIN);
@@ -237,13 +210,13 @@ module bnt_buf
 
   always_ff @(posedge i_clk) begin
     if (data_offer_load) begin
-      data_offer_idx_r <= encode(pick_low);
+      data_offer_idx_r <= SLOT_W'(vector_encode(VECTOR_W'(pick_low), NSLOT));
     end
     if (old_offer_load) begin
-      old_offer_idx_r <= encode(pick_second);
+      old_offer_idx_r <= SLOT_W'(vector_encode(VECTOR_W'(pick_second), NSLOT));
     end
     if (read_offer_load) begin
-      read_offer_idx_r <= encode(pick_high);
+      read_offer_idx_r <= SLOT_W'(vector_encode(VECTOR_W'(pick_high), NSLOT));
     end
   end
 
@@ -454,6 +427,25 @@ module bnt_buf
   a_rslot_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rslot_take |-> free_cnt_r > READ_MIN);
 
+  // a take always loads a new offer
+  a_wtake_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wslot_take |-> data_offer_load);
+  a_otake_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_oslot_take |-> old_offer_load);
+  a_rtake_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rslot_take |-> read_offer_load);
+
+  // writes and reads of held slots only
+  a_ind_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ind_valid |-> !free_r[i_ind_slot] && !offered[i_ind_slot]);
+  a_wseg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wseg_wr |-> !free_r[i_wseg_slot] && !offered[i_wseg_slot]);
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_en |-> !free_r[rd_slot] && !offered[rd_slot]);
+
   // port arbitration
   a_read_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({gnt_snp, gnt_cq, gnt_r}));
@@ -464,7 +456,7 @@ module bnt_buf
   a_wseg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wseg_valid && !o_wseg_ready |=> i_wseg_valid && $stable(
-      i_wseg_slot
+      {i_wseg_slot, i_wseg_mask, i_wseg_poison, i_wseg_data}
   ));
   a_cbuf_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -476,5 +468,7 @@ module bnt_buf
     i_rbuf_req && !o_rbuf_gnt |=> i_rbuf_req && $stable(
       i_rbuf_slot
   ));
+  a_age_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_age_r <= AGE_MAX);
 
 endmodule
