@@ -81,28 +81,10 @@ module bnt_axi_btab
   logic b_load;
   logic b_take;
 
-  // lowest set bit, with the bits above it found in log depth
-  function automatic logic [NUM_BURST-1:0] lowest(input logic [NUM_BURST-1:0] vec);
-    logic [NUM_BURST-1:0] above;
-    above = vec << 1;
-    for (int s = 1; s < NUM_BURST; s = s * 2) begin
-      above = above | (above << s);
-    end
-    return vec & ~above;
-  endfunction
-
   // lowest free entry
-  assign free_vec  = lowest(~vld_r);
-  assign o_free_ok = !(&vld_r);
-
-  always_comb begin
-    o_free_idx = '0;
-    for (int b = 0; b < NUM_BURST; b++) begin
-      if (free_vec[b]) begin
-        o_free_idx = o_free_idx | BURST_W'(b);
-      end
-    end
-  end
+  assign free_vec   = ~vld_r & ~(NUM_BURST'(vector_fill_up(VECTOR_W'(~vld_r), NUM_BURST)) << 1);
+  assign o_free_ok  = !(&vld_r);
+  assign o_free_idx = BURST_W'(vector_encode(VECTOR_W'(free_vec), NUM_BURST));
 
   // entry update
   // the commit burst arrives late, so its decode is registered and ucnt_r takes it a cycle

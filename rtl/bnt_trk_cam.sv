@@ -48,18 +48,6 @@ module bnt_trk_cam
   localparam int TURN_W = 2;
   localparam logic [TURN_W-1:0] TURN_WAIT = TURN_W'(3);
 
-  // one-hot to index
-  function automatic logic [TW-1:0] encode(input logic [NTRK-1:0] vec);
-    logic [TW-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NTRK; i++) begin
-      if (vec[i]) begin
-        idx = idx | TW'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   logic [ TURN_W-1:0] read_wait_r;
   logic               read_turn;
   logic               alloc_go;
@@ -151,7 +139,7 @@ module bnt_trk_cam
   assign o_link_valid = p1_vld_r && p1_alloc_r;
   assign o_link_idx   = p1_idx_r;
   assign o_link_hit   = |p1_live;
-  assign o_link_pred  = encode(p1_vec_r);
+  assign o_link_pred  = TW'(vector_encode(VECTOR_W'(p1_vec_r), NTRK));
   assign o_tail_clr   = o_link_valid ? p1_live : '0;
 
   always_ff @(posedge i_clk) begin
@@ -164,7 +152,7 @@ module bnt_trk_cam
 
   always_ff @(posedge i_clk) begin
     look_hit_r <= |p1_vec_r;
-    look_idx_r <= encode(p1_vec_r);
+    look_idx_r <= TW'(vector_encode(VECTOR_W'(p1_vec_r), NTRK));
   end
 
   assign o_rlook_done = look_done_r;

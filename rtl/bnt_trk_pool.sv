@@ -1,4 +1,6 @@
-module bnt_trk_pool #(
+module bnt_trk_pool
+  import bnt_pkg::*;
+#(
     parameter  int NTRK = 128,
     localparam int TW   = $clog2(NTRK)
 ) (
@@ -24,18 +26,6 @@ module bnt_trk_pool #(
     return vec & ~(vec - NTRK'(1));
   endfunction
 
-  // one-hot to index
-  function automatic logic [TW-1:0] encode(input logic [NTRK-1:0] vec);
-    logic [TW-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NTRK; i++) begin
-      if (vec[i]) begin
-        idx = idx | TW'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   logic [NTRK-1:0] free_r;
   logic            pf_vld_r;
   logic [  TW-1:0] pf_idx_r;
@@ -56,7 +46,7 @@ module bnt_trk_pool #(
   // The picked bit is cleared from the one-hot vector, not from its encoded index, which
   // keeps the encoder and a compare per tracker off the free vector's own path.
   assign free_low  = lowest(free_r);
-  assign free_pick = encode(free_low);
+  assign free_pick = TW'(vector_encode(VECTOR_W'(free_low), NTRK));
   assign pf_load   = !pf_vld_r || i_alloc_go;
 
   always_ff @(posedge i_clk) begin
