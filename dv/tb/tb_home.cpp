@@ -307,6 +307,14 @@ bool Home::ready(double percent, const std::vector<HoldOff>& holds, uint64_t cyc
 void Home::drive(Ports* dut, uint64_t cycle, bool reset) {
   bool quiet_port = reset;
 
+  // the bridge's transactions are dropped before any line is served in the first cycle of
+  // reset, or an RD_ONCE queued behind another transaction of its line would be answered for a
+  // read that reset has already dropped
+  if (reset && !in_reset_) {
+    bridge_reset();
+    in_reset_ = true;
+  }
+
   if (!quiet_port) {
     if (!rsp_busy_ && !grants_.empty() && grants_.top().due <= cycle) {
       rsp_out_ = grants_.top();
