@@ -186,10 +186,11 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        again, all eight are read on the writing ID and one is snooped. The read must return the
        new bytes for the rewritten lines and the home's line for the rest.
    * - t_release_hammer_shared (2 seeds)
-     - Eight lines taken back by agents every 0 to 70 cycles. Full lines on two IDs, two lines
-       each, are held to the commit bound, and partial, poisoned and relaxed lines on four more
-       IDs share the other four lines with reads on the writing IDs and on others. A tracker must
-       starve and IRQ_STATUS.STARVE must be set.
+     - Eight lines taken back by agents every 0 to 70 cycles. Full lines on two IDs are held to
+       the commit bound, over one line of each ID and two lines that both IDs write, and partial,
+       poisoned and relaxed lines on four more IDs share the other four lines with reads on the
+       writing IDs and on others. A bounded line must follow a write of its line on the other ID,
+       a tracker must starve and IRQ_STATUS.STARVE must be set.
    * - t_release_mix (3 seeds)
      - 30,000 cycles of bursts of every type and size on 24 IDs over 48 shared lines, reads on
        the same IDs, snoops, agent writes with any mask, poisoned beats and home lines, three
@@ -412,6 +413,12 @@ Not checked
   are not checked. Only the read side is checked, not a tracker that waits behind read
   entries. The 2-cycle request figure is checked by no test and enters only through the
   commit bound that BoundCheck measures.
+* BoundCheck takes t0 from the ports, as the latest of two cycles after the line's W beat, one
+  cycle after the post of the line ahead in its chain, and two cycles after the post of the
+  line's earlier write on any ID (a write dropped by reset leaves nothing to wait for). Commits
+  are not seen at the ports, so a head's count starts at the post of the line ahead rather than
+  at its commit, and each write is measured to its write-data message with the commit-to-post
+  time of 2 CQ_DEPTH + 1 cycles added to T.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not

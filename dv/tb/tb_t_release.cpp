@@ -665,8 +665,9 @@ TB_TEST(t_release_mix, 3000000) {
        ull(events[kCntCommit]), ull(axi.r_beats()), ull(env.home.stats().snoops));
 }
 
-// eight lines hammered at different rates: full lines on two IDs held to the commit bound, and
-// partial, poisoned and relaxed lines on four more IDs shared with reads
+// eight lines hammered at different rates: full lines on two IDs held to the commit bound, one
+// line of each ID its own and two written by both, and partial, poisoned and relaxed lines on
+// four more IDs shared with reads
 TB_TEST(t_release_hammer_shared, 1500000) {
   start(env);
   AxiMaster& axi = env.axi;
@@ -688,7 +689,7 @@ TB_TEST(t_release_hammer_shared, 1500000) {
     int kind = static_cast<int>(rng.below(6));
     if (kind < 2) {
       int id = 1 + kind;
-      uint64_t line = bounded + 2 * kind + rng.below(2);
+      uint64_t line = rng.percent(50) ? bounded + 2 * kind : bounded + 1 + 2 * rng.below(2);
       axi.write(axi.make_lines(id, line, 1, 0, rng));
     } else {
       int id = 1 + kind;
@@ -719,10 +720,12 @@ TB_TEST(t_release_hammer_shared, 1500000) {
   uint32_t status = env.apb_read(kRegIrqStatus);
   settle(env);
   bound.check();
+  expect(env, bound.crossed() > 0, "no bounded line followed a write of the line on the other ID");
   expect(env, starved > 0, "no tracker starved under %d hammering agents", 2 * hammered);
   expect(env, status >> 4 & 1, "IRQ_STATUS.STARVE clear after %llu starved trackers", ull(starved));
   note(env, "%d bursts and %llu reads on 8 hammered lines, %llu losses, %llu starved trackers, hammers took the lines "
-       "%llu times", bursts, ull(pinned_reads), ull(losses), ull(starved), ull(env.agents.hammer_count()));
+       "%llu times, %llu bounded lines after a write of the line on the other ID", bursts, ull(pinned_reads), ull(losses),
+       ull(starved), ull(env.agents.hammer_count()), ull(bound.crossed()));
 }
 
 // GRANT, GRANT_D and RD_DATA repeated right after the real one with other data and poison, and

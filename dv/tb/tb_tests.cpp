@@ -1,5 +1,6 @@
 #include "tb_tests.h"
 
+#include <algorithm>
 #include <cstdarg>
 
 namespace tb {
@@ -52,8 +53,12 @@ BoundCheck::BoundCheck(Env& env, std::vector<int> ids) : env_(env) {
   for (int id : ids) chains_[id];
   env_.axi.aw_hooks.push_back([this](uint64_t, const WriteBurst& burst) {
     auto it = chains_.find(burst.aw.id);
-    if (it == chains_.end()) return;
     for (uint64_t line : burst_lines(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst)) {
+      if (it == chains_.end()) {
+        unposted_[line].push_back({-1, 0});
+        continue;
+      }
+      unposted_[line].push_back({it->first, it->second.segments.size()});
       it->second.segments.push_back({line});
     }
   });
@@ -62,22 +67,35 @@ BoundCheck::BoundCheck(Env& env, std::vector<int> ids) : env_(env) {
     if (it == chains_.end() || it->second.next_beat >= it->second.segments.size()) return;
     it->second.segments[it->second.next_beat++].beat = cycle;
   });
+
+  // the home sees the writes of one line in allocation order, whatever their IDs
   env_.home.post_hooks.push_back([this](uint64_t cycle, const WdEvent& event, uint64_t shown) {
-    for (auto& chain : chains_) {
-      for (auto& segment : chain.second.segments) {
-        if (segment.line == event.line && !segment.posted) {
-          segment.posted = cycle;
-          segment.shown = shown;
-          return;
-        }
-      }
+    auto it = unposted_.find(event.line);
+    if (it == unposted_.end() || it->second.empty()) return;
+    auto [id, index] = it->second.front();
+    it->second.pop_front();
+    if (id >= 0) {
+      Segment& segment = chains_[id].segments[index];
+      segment.posted = cycle;
+      segment.shown = shown;
+    }
+    if (!it->second.empty() && it->second.front().first >= 0) {
+      auto [next_id, next_index] = it->second.front();
+      Segment& next = chains_[next_id].segments[next_index];
+      next.line_free = cycle;
+      next.crossed = next_id != id;
     }
   });
+
+  // reset drops every unposted line, so no earlier tracker is left for the lines that follow
   env_.reset_hooks.push_back([this](uint64_t) {
     for (auto& chain : chains_) {
-      chain.second.segments.clear();
-      chain.second.next_beat = 0;
+      auto& segments = chain.second.segments;
+      segments.erase(std::remove_if(segments.begin(), segments.end(), [](const Segment& s) { return !s.posted; }),
+                     segments.end());
+      chain.second.next_beat = segments.size();
     }
+    unposted_.clear();
   });
 }
 
@@ -92,7 +110,6 @@ void BoundCheck::check(uint64_t extra) {
   const uint64_t commit_to_post = 2 * queue_depth + 1;
   uint64_t latency = static_cast<uint64_t>(env_.home.max_grant_latency());
   uint64_t bound = 3 * (latency + queue_wait) + 2 * grant_to_commit + starved_wait + fixed;
-  std::map<uint64_t, uint64_t> line_posted;
   for (auto& chain : chains_) {
     uint64_t previous = 0;
     for (auto& segment : chain.second.segments) {
@@ -101,10 +118,12 @@ void BoundCheck::check(uint64_t extra) {
                        static_cast<unsigned long long>(segment.line), chain.first);
         continue;
       }
-      // the line may start counting once its beat is in, the chain ahead has posted and the line is free
-      uint64_t t0 = std::max({segment.beat + 2, previous + 1, line_posted[segment.line] + 2});
+      // the line may start counting once its beat is in, the chain ahead has posted and the
+      // line's earlier tracker, on any ID, has posted
+      uint64_t t0 = std::max({segment.beat + 2, previous + 1, segment.line_free ? segment.line_free + 2 : 0});
       uint64_t taken = segment.shown > t0 ? segment.shown - t0 : 0;
       worst_ = std::max(worst_, taken);
+      crossed_ += segment.crossed;
       if (taken > bound + commit_to_post + extra) {
         env_.log.error(env_.cycle(), "test", "line 0x%llx of ID %d shown %llu cycles after it could start; bound %llu + %llu + %llu",
                        static_cast<unsigned long long>(segment.line), chain.first, static_cast<unsigned long long>(taken),
@@ -112,7 +131,6 @@ void BoundCheck::check(uint64_t extra) {
                        static_cast<unsigned long long>(extra));
       }
       previous = segment.posted;
-      line_posted[segment.line] = segment.posted;
     }
   }
   note(env_, "worst write %llu cycles from its start, bound %llu + %llu (L=%llu)", static_cast<unsigned long long>(worst_),

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <deque>
 #include <map>
 
 #include "tb_env.h"
@@ -43,6 +44,8 @@ class BoundCheck {
   // checks every tracked line; extra covers cycles the home held a channel off
   void check(uint64_t extra = 0);
   uint64_t worst() const { return worst_; }
+  // tracked lines that followed a write of the same line on another ID
+  uint64_t crossed() const { return crossed_; }
 
  private:
   struct Segment {
@@ -50,6 +53,9 @@ class BoundCheck {
     uint64_t beat = 0;
     uint64_t shown = 0;
     uint64_t posted = 0;
+    // post of the line's segment allocated just before, on any ID
+    uint64_t line_free = 0;
+    bool crossed = false;
   };
   struct Chain {
     std::vector<Segment> segments;
@@ -57,7 +63,10 @@ class BoundCheck {
   };
   Env& env_;
   std::map<int, Chain> chains_;
+  // unposted segments of each line in allocation order, with their chain (-1 untracked)
+  std::map<uint64_t, std::deque<std::pair<int, size_t>>> unposted_;
   uint64_t worst_ = 0;
+  uint64_t crossed_ = 0;
 };
 
 }  // namespace tb
