@@ -168,9 +168,14 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        one read line must wait through 32 tracker requests, in up to four such waves.
    * - t_release_fair_slots
      - Written lines, their write data held, keep the buffer down to the old-data reserve, so
-       read lines wait with no read slot while the trackers of 16 other lines lose ownership at
-       every grant. The same fairness check as t_release_fair_entries. It fails, as listed in
-       dv/known_issues.txt.
+       read lines have no read slot while the trackers of 16 other lines lose ownership at every
+       grant. Those trackers must request again before the first RD_ONCE. The request channel
+       is then held while the write data is let go and 16 more hammered lines are written. For
+       each read line the harness finds the first cycle in which the rule for the n-th ready
+       line lets it take a read slot, with slots counted from the ports on the late side, and no
+       tracker or read entry may issue twice from that cycle to the line's RD_ONCE. At least 8
+       read lines must wait so, and the new trackers must request twice before the last
+       RD_ONCE.
    * - t_release_read_orders (2 seeds)
      - Rounds of four single-line writes, full or partial, clean or poisoned, over clean or
        poisoned home lines, with write data or requests held. Each write is read on its own ID
@@ -262,7 +267,9 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        the order lines became ready
      - t_meet_request_fair (read lines that wait from a release while every tracker
        re-requests), t_meet_request_fair_slots (read slots held by write data and then freed
-       one post at a time with R held, so read turns end for lack of a slot).
+       one post at a time with R held, so read turns end for lack of a slot),
+       t_release_fair_entries (read lines that find a read entry one at a time),
+       t_release_fair_slots (read lines that may take a slot only as held write data posts).
      -
    * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
      - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
@@ -409,8 +416,9 @@ Not checked
   further cycle behind snoop data (line 310).
 * Request fairness is checked in windows that the harness can bound from the ports. A read
   line's wait is taken to start no earlier than 16 cycles after the post that frees its
-  slot, and a tracker's wait from its first INV, so waits that start inside bnt_rd's lookup
-  are not checked. Only the read side is checked, not a tracker that waits behind read
+  slot (and, in t_release_fair_slots, 8 cycles after the R beat that frees a read slot), and a
+  tracker's wait from its first INV, so waits that start inside bnt_rd's lookup are not
+  checked. Only the read side is checked, not a tracker that waits behind read
   entries. The 2-cycle request figure is checked by no test and enters only through the
   commit bound that BoundCheck measures.
 * BoundCheck takes t0 from the ports, as the latest of two cycles after the line's W beat, one

@@ -156,6 +156,147 @@ class ReadWait {
   std::string worst_case_;
 };
 
+// buffer figures of the parameter table
+constexpr int kNumSlots = 128;
+constexpr int kOldSlotReserve = 16;
+// cycles from a post until its tracker's slots may still count as held
+constexpr uint64_t kReleaseCycles = 16;
+
+// Every read watched here is one line sent to the home. A read line may take a read slot in a
+// cycle in which, with every read line accepted ahead of it counted as holding one, more than
+// OLD_SLOT_RESERVE + 2 slots are free and fewer than NUM_RD read slots are held, which is the
+// rule for the n-th ready line. Slots are counted from the ports on the late side: a slot is
+// taken kSettleCycles before its W beat, OWN_D or RD_ONCE is shown, a read slot is freed
+// kSettleCycles after the R beat and a written line's slots kReleaseCycles after its post.
+class SlotWait {
+ public:
+  explicit SlotWait(Env& env) : env_(env) {
+    env.tickers.push_back([this](uint64_t cycle) {
+      const Ports& pins = env_.ports();
+      if (cycle == 0 || !pins.i_rst_n || !pins.i_arvalid || !pins.o_arready) return;
+      index_[pins.i_araddr >> kOffsetBits] = reads_.size();
+      reads_.push_back({pins.i_araddr >> kOffsetBits, cycle - 1});
+    });
+    env.axi.w_hooks.push_back([this](uint64_t cycle, const WriteBurst& burst, size_t beat) {
+      std::vector<BeatLanes> lanes = beat_lanes(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst);
+      if (beat == 0 || lanes[beat].line != lanes[beat - 1].line) takes_.push_back(cycle);
+    });
+    env.axi.r_hooks.push_back([this](uint64_t cycle, const REvent& beat) {
+      if (beat.last && returned_ < reads_.size()) reads_[returned_++].returned = cycle;
+    });
+    env.home.request_hooks.push_back([this](uint64_t, const ReqEvent& event) {
+      uint64_t shown = env_.home.request_shown();
+      requests_.push_back({shown, event.op, event.tag});
+      if (event.op == kReqOwnD && old_data_.insert(event.tag).second) takes_.push_back(shown);
+      auto it = index_.find(event.line);
+      if (event.op == kReqRdOnce && it != index_.end() && !reads_[it->second].shown) {
+        reads_[it->second].shown = shown;
+      }
+    });
+    env.home.post_hooks.push_back([this](uint64_t cycle, const WdEvent& event, uint64_t) {
+      frees_.push_back(cycle);
+      if (old_data_.erase(event.tag)) frees_.push_back(cycle);
+    });
+  }
+
+  // request windows of every read line that could take a read slot before its RD_ONCE
+  void check() {
+    std::sort(takes_.begin(), takes_.end());
+    std::sort(frees_.begin(), frees_.end());
+    for (size_t k = 0; k < reads_.size(); k++) {
+      const ReadLine& read = reads_[k];
+      if (!read.shown) continue;
+      issued_++;
+      uint64_t start = 0;
+      for (uint64_t t = read.accepted + kSettleCycles; t < read.shown && !start; t++) {
+        if (may_take(k, t)) start = t;
+      }
+      if (!start) continue;
+      waited_++;
+      longest_ = std::max(longest_, read.shown - start);
+
+      std::map<int, std::vector<uint64_t>> trackers;
+      std::map<int, int> entries;
+      uint64_t inside = 0;
+      for (const Request& request : requests_) {
+        if (request.shown < start || request.shown >= read.shown) continue;
+        if (request.op != kReqRdOnce) {
+          trackers[request.tag].push_back(request.shown);
+          inside++;
+        } else {
+          worst_entry_ = std::max(worst_entry_, ++entries[request.tag]);
+        }
+      }
+      busiest_ = std::max(busiest_, inside);
+      for (const auto& entry : trackers) {
+        int count = static_cast<int>(entry.second.size());
+        if (count <= worst_) continue;
+        worst_ = count;
+        char text[256];
+        snprintf(text, sizeof(text),
+                 "read line %zu (line 0x%llx) could take a read slot from cycle %llu and showed RD_ONCE at cycle %llu; "
+                 "tracker %d issued %d requests, the first at cycle %llu and the last at %llu",
+                 k, ull(read.line), ull(start), ull(read.shown), entry.first, count, ull(entry.second.front()),
+                 ull(entry.second.back()));
+        worst_case_ = text;
+      }
+    }
+  }
+
+  uint64_t reads() const { return issued_; }
+  uint64_t waited() const { return waited_; }
+  int worst() const { return worst_; }
+  int worst_entry() const { return worst_entry_; }
+  uint64_t longest_wait() const { return longest_; }
+  uint64_t busiest_wait() const { return busiest_; }
+  const std::string& worst_case() const { return worst_case_; }
+
+ private:
+  struct ReadLine {
+    uint64_t line;
+    uint64_t accepted;
+    uint64_t shown = 0;
+    uint64_t returned = 0;
+  };
+  struct Request {
+    uint64_t shown;
+    int op;
+    int tag;
+  };
+
+  bool may_take(size_t k, uint64_t t) const {
+    auto count = [](const std::vector<uint64_t>& cycles, uint64_t last) {
+      return static_cast<int>(std::upper_bound(cycles.begin(), cycles.end(), last) - cycles.begin());
+    };
+    int held = count(takes_, t + kSettleCycles) - (t >= kReleaseCycles ? count(frees_, t - kReleaseCycles) : 0);
+    int reading = 0;
+    for (size_t j = 0; j < reads_.size(); j++) {
+      const ReadLine& other = reads_[j];
+      if (j == k || (j > k && !other.shown)) continue;
+      uint64_t from = j < k ? other.accepted : other.shown - std::min(other.shown, kSettleCycles);
+      bool freed = other.returned && other.returned + kSettleCycles <= t;
+      reading += from <= t && !freed;
+    }
+    return kNumSlots - held - reading > kOldSlotReserve + 2 && reading < kNumReadEntries;
+  }
+
+  Env& env_;
+  std::vector<ReadLine> reads_;
+  std::map<uint64_t, size_t> index_;
+  size_t returned_ = 0;
+  std::vector<Request> requests_;
+  std::vector<uint64_t> takes_;
+  std::vector<uint64_t> frees_;
+  std::set<int> old_data_;
+  uint64_t issued_ = 0;
+  uint64_t waited_ = 0;
+  uint64_t longest_ = 0;
+  uint64_t busiest_ = 0;
+  int worst_ = 0;
+  int worst_entry_ = 0;
+  std::string worst_case_;
+};
+
 }  // namespace
 
 // read lines that find a read entry one at a time while every tracker requests and re-requests
@@ -220,14 +361,15 @@ TB_TEST(t_release_fair_entries, 400000) {
        ull(env.home.stats().requests - wait.reads()), ull(wait.longest_wait()), ull(wait.busiest_wait()), wait.worst());
 }
 
-// read lines that wait with no read slot, the buffer holding written lines down to the old-data
-// reserve, while trackers of other lines lose ownership and request again
+// read lines with no read slot, the buffer holding written lines down to the old-data reserve,
+// while trackers of other lines lose ownership and request again, then read lines that may take
+// a slot as the written lines post, beside new hammered trackers behind a held request channel
 TB_TEST(t_release_fair_slots, 400000) {
   start(env);
   AxiMaster& axi = env.axi;
   env.home.config().grant_latency = 20;
   env.home.config().read_latency = 40;
-  ReadWait wait(env);
+  SlotWait wait(env);
   const uint64_t base = 0x43000000;
   const uint64_t gated = 0x43001000;
   const uint64_t read_base = 0x43002000;
@@ -235,16 +377,28 @@ TB_TEST(t_release_fair_slots, 400000) {
   const int lines_per_burst = 8;
   const int written_lines = written_bursts * lines_per_burst;
   const int gated_bursts = 2;
+  const int late_bursts = 2;
+  const int gated_lines = (gated_bursts + late_bursts) * lines_per_burst;
   const int reads = 24;
+  const uint64_t request_hold = 60;
 
   // the lines whose W waits lose ownership at every grant
   bool w_open = false;
   axi.w_gate = [&](uint64_t, const WriteBurst& burst, size_t) { return w_open || line_of(burst.aw.addr) < gated; };
   env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
-    if (line >= gated && line < gated + gated_bursts * lines_per_burst) env.agents.read_at(5, line, cycle + 1);
+    if (line >= gated && line < gated + gated_lines) env.agents.read_at(5, line, cycle + 1);
   });
   uint64_t beats = 0;
   axi.w_hooks.push_back([&](uint64_t, const WriteBurst&, size_t) { beats++; });
+  std::vector<uint64_t> rd_once;
+  std::map<uint64_t, std::vector<uint64_t>> gated_requests;
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (event.op == kReqRdOnce) {
+      rd_once.push_back(cycle);
+    } else if (event.line >= gated && event.line < gated + gated_lines) {
+      gated_requests[event.line].push_back(cycle);
+    }
+  });
 
   // written lines fill the buffer down to the old-data reserve
   WdHold hold(env);
@@ -262,18 +416,45 @@ TB_TEST(t_release_fair_slots, 400000) {
   }
   env.step(600);
 
+  // the request channel held across the release, so read lines that may take a slot wait beside
+  // new trackers of hammered lines
   uint64_t early_reads = wait.reads();
+  env.home.config().req_hold.push_back({env.cycle() + 1, request_hold});
+  for (int k = 0; k < late_bursts; k++) {
+    uint64_t line = gated + lines_per_burst * (gated_bursts + k);
+    axi.write(axi.make_lines(15 + gated_bursts + k, line, lines_per_burst, 0, env.rng));
+  }
   hold.release();
   env.step(200);
   w_open = true;
   settle(env);
 
+  wait.check();
+
+  // trackers went on while the read lines had no slot, and again while they took slots
+  const int first_lines = gated_bursts * lines_per_burst;
+  const int late_lines = late_bursts * lines_per_burst;
+  int first_again = 0;
+  int late_again = 0;
+  for (const auto& entry : gated_requests) {
+    bool late = entry.first >= gated + static_cast<uint64_t>(first_lines);
+    bool again = entry.second.size() >= 2 && !rd_once.empty();
+    if (again && !late && entry.second[1] < rd_once.front()) first_again++;
+    if (again && late && entry.second[1] < rd_once.back()) late_again++;
+  }
+  expect(env, first_again == first_lines, "only %d of %d hammered trackers requested again before the first RD_ONCE",
+         first_again, first_lines);
+  expect(env, late_again == late_lines, "only %d of %d late hammered trackers requested again before the last RD_ONCE",
+         late_again, late_lines);
+  expect(env, wait.waited() >= static_cast<uint64_t>(kNumReadEntries / 2),
+         "only %llu read lines could take a read slot before their RD_ONCE", ull(wait.waited()));
   expect(env, wait.reads() == static_cast<uint64_t>(reads), "%llu RD_ONCE, expected %d", ull(wait.reads()), reads);
   expect(env, wait.worst() <= 1, "a tracker issued more than once while a read line waited: %s",
          wait.worst_case().c_str());
-  note(env, "%llu of %d RD_ONCE issued while write data was held, longest read wait %llu cycles with up to %llu "
-       "tracker requests, most from one tracker %d", ull(early_reads), reads, ull(wait.longest_wait()),
-       ull(wait.busiest_wait()), wait.worst());
+  expect(env, wait.worst_entry() <= 1, "a read entry issued %d RD_ONCE while a read line waited", wait.worst_entry());
+  note(env, "%llu of %d RD_ONCE issued while write data was held, %llu read lines could take a slot before their "
+       "RD_ONCE, longest read wait %llu cycles with up to %llu tracker requests, most from one tracker %d",
+       ull(early_reads), reads, ull(wait.waited()), ull(wait.longest_wait()), ull(wait.busiest_wait()), wait.worst());
 }
 
 // reads of a line on its writing ID and on others, a snoop, an agent write and a second write,
