@@ -168,9 +168,14 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        one read line must wait through 32 tracker requests, in up to four such waves.
    * - t_release_fair_slots
      - Written lines, their write data held, keep the buffer down to the old-data reserve, so
-       read lines wait with no read slot while the trackers of 16 other lines lose ownership at
-       every grant. The same fairness check as t_release_fair_entries. It fails, as listed in
-       dv/known_issues.txt.
+       read lines have no read slot while the trackers of 16 other lines lose ownership at every
+       grant. Those trackers must request again before the first RD_ONCE. The request channel
+       is then held while the write data is let go and 16 more hammered lines are written. For
+       each read line the harness finds the first cycle in which the rule for the n-th ready
+       line lets it take a read slot, with slots counted from the ports on the late side, and no
+       tracker or read entry may issue twice from that cycle to the line's RD_ONCE. At least 8
+       read lines must wait so, and the new trackers must request twice before the last
+       RD_ONCE.
    * - t_release_read_orders (2 seeds)
      - Rounds of four single-line writes, full or partial, clean or poisoned, over clean or
        poisoned home lines, with write data or requests held. Each write is read on its own ID
@@ -186,10 +191,11 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        again, all eight are read on the writing ID and one is snooped. The read must return the
        new bytes for the rewritten lines and the home's line for the rest.
    * - t_release_hammer_shared (2 seeds)
-     - Eight lines taken back by agents every 0 to 70 cycles. Full lines on two IDs, two lines
-       each, are held to the commit bound, and partial, poisoned and relaxed lines on four more
-       IDs share the other four lines with reads on the writing IDs and on others. A tracker must
-       starve and IRQ_STATUS.STARVE must be set.
+     - Eight lines taken back by agents every 0 to 70 cycles. Full lines on two IDs are held to
+       the commit bound, over one line of each ID and two lines that both IDs write, and partial,
+       poisoned and relaxed lines on four more IDs share the other four lines with reads on the
+       writing IDs and on others. A bounded line must follow a write of its line on the other ID,
+       a tracker must starve and IRQ_STATUS.STARVE must be set.
    * - t_release_mix (3 seeds)
      - 30,000 cycles of bursts of every type and size on 24 IDs over 48 shared lines, reads on
        the same IDs, snoops, agent writes with any mask, poisoned beats and home lines, three
@@ -261,7 +267,9 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        the order lines became ready
      - t_meet_request_fair (read lines that wait from a release while every tracker
        re-requests), t_meet_request_fair_slots (read slots held by write data and then freed
-       one post at a time with R held, so read turns end for lack of a slot).
+       one post at a time with R held, so read turns end for lack of a slot),
+       t_release_fair_entries (read lines that find a read entry one at a time),
+       t_release_fair_slots (read lines that may take a slot only as held write data posts).
      -
    * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
      - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
@@ -408,10 +416,17 @@ Not checked
   further cycle behind snoop data (line 310).
 * Request fairness is checked in windows that the harness can bound from the ports. A read
   line's wait is taken to start no earlier than 16 cycles after the post that frees its
-  slot, and a tracker's wait from its first INV, so waits that start inside bnt_rd's lookup
-  are not checked. Only the read side is checked, not a tracker that waits behind read
+  slot (and, in t_release_fair_slots, 8 cycles after the R beat that frees a read slot), and a
+  tracker's wait from its first INV, so waits that start inside bnt_rd's lookup are not
+  checked. Only the read side is checked, not a tracker that waits behind read
   entries. The 2-cycle request figure is checked by no test and enters only through the
   commit bound that BoundCheck measures.
+* BoundCheck takes t0 from the ports, as the latest of two cycles after the line's W beat, one
+  cycle after the post of the line ahead in its chain, and two cycles after the post of the
+  line's earlier write on any ID (a write dropped by reset leaves nothing to wait for). Commits
+  are not seen at the ports, so a head's count starts at the post of the line ahead rather than
+  at its commit, and each write is measured to its write-data message with the commit-to-post
+  time of 2 CQ_DEPTH + 1 cycles added to T.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
