@@ -149,6 +149,10 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
    * - t_cover_aged_read
      - The write-data channel is held while one ID streams whole lines, and reads on another
        ID hit lines still in the commit queue as the channel opens.
+   * - t_cover_aged_snoop
+     - A partial line's INV_DATA answer takes the buffer's read port in the cycle an R read
+       reaches the age limit, so the aged read waits one more cycle at the limit. The write-data
+       channel is held while the commit queue fills, and the snoop is swept over 32 offsets.
    * - t_cover_poison_beats
      - Poison on the first, a middle and the last beat of 4-beat bursts, and on a single beat.
    * - t_cover_reset_states
