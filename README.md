@@ -9,6 +9,9 @@ line can be written as a stash request into a chosen core's L2, cut through from
 when its ownership is already held. Snoops are looked up in a CAM port of their own and are
 answered in a fixed three cycles. Registers are on APB.
 
+This is release 1.0 of the block, tagged `v1.0`. What it still misses is listed under
+[Known issues](#known-issues).
+
 ```
                  +---------------------------- bnt_iocb -----------------------------+
   AXI4 AW/W/B -->| bnt_axi_in  --seg-->  bnt_trk  <--events-->  bnt_req  ------------>|--> request
@@ -123,18 +126,19 @@ minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_J
 | line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.747 | `make -C dv/tb full` (t_line_rate_partial) |
 | snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 worst for MISS and INV; every answer of every test is checked against 3 and 5 | `make test` (t_snoop_wait, t_dr8) |
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
-| commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst | `make test` (t_corner_starve_full, t_snoop_wait) |
+| commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst (261 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
 | line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 
-Line rate against home latency, aligned bursts, no snoops (`make -C dv/tb sweep`):
+Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
+(`make -C dv/tb sweep`):
 
 | home latency L (cycles) | 20 | 40 | 80 | 120 | 160 |
 | --- | --- | --- | --- | --- | --- |
-| lines per cycle | 0.998 | 0.997 | 0.995 | 0.949 | 0.731 |
+| lines per cycle | 0.998 | 0.997 | 0.995 | 0.942 | 0.727 |
 
 Synthesis of the full design at 425 MHz (2.353 ns), ASAP7 slow corner (SS, RVT cells; the
 register-file macro has one Liberty file, which stands in for the slow corner), before
@@ -142,37 +146,35 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 245,631, of them 40,481 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,432 um2 |
-| worst setup slack | -89 ps (target 0, missed) |
-| total negative slack | -3.8 ns |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 0 ps to spare |
+| cells | 246,996, of them 40,681 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,506 um2 |
+| worst setup slack | -245 ps (target 0, missed) |
+| total negative slack | -3.0 ns |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 9 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_buf | 883 | -89 | bnt_req's request pick to the slot free vector |
-| bnt_ord | 6,067 | 4 | registered tag to a commit-queue entry |
-| bnt_trk | 15,974 | 7 | free vector of the tracker pool |
-| bnt_axi_in | 9,319 | 79 | i_awid to a burst's commit count |
-| bnt_req | 1,255 | 112 | request pick |
-| bnt_rd | 2,961 | 306 | |
-| bnt_csr | 1,868 | 367 | i_paddr to a stash window register |
-| bnt_snp | 2,154 | 1,383 | |
-| (inputs) | | 79 | i_awid to bnt_axi_in's burst commit count |
+| bnt_ord | 6,067 | -245 | bnt_trk's tracker state through the commit select to a chain's next head |
+| bnt_trk | 15,974 | -159 | free vector of the tracker pool to the prefetched free index |
+| bnt_req | 1,255 | 110 | request pick |
+| bnt_axi_in | 9,447 | 232 | i_awid to the chain map |
+| bnt_buf | 883 | 242 | bnt_req's request pick to the read-slot offer |
+| bnt_csr | 1,868 | 250 | i_paddr to a stash window register |
+| bnt_rd | 3,033 | 329 | |
+| bnt_snp | 2,154 | 1,347 | |
+| (inputs) | | -132 | i_hp_rsp_tag through the starved grant to a chain's next head |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
 keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
 any time it has to spare there for area, so the slack timed before placement moves by
-hundreds of picoseconds between edits of unrelated logic. The last seven runs gave -132 ps
-and -2 ps (the two structural attempts, before the old-data merge moved into the commit queue),
--12 ps after that move, -290 ps after the read splitter's line-address step was split into
-two parts, -104 ps after the read turns were added to the request pick, -33 ps after the
-counter events were registered and the starved commit stopped moving its chain head in the
-grant's cycle, and -89 ps after the late starved reservation was taken off the select of the
-other commits. In the last run no path from an input port misses, and every path that misses
-ends in bnt_buf, the worst ones in its slot free vector, from bnt_req's request pick. bnt_buf's
-worst slack was 216 ps in the run before, and neither unit changed between the two. The miss
-is in the known-issues list.
+hundreds of picoseconds between edits of unrelated logic. The runs gave, oldest first, -132
+ps and -2 ps (the two structural attempts), -12 ps after the old-data merge moved into the
+commit queue, -290 ps after the read splitter's line-address step was split into two parts,
+-104 ps after the read turns were added to the request pick, -33 ps and -89 ps after the
+counter events were registered and the starved grant was made the last select in bnt_ord,
+and -245 ps in the release run, after the registered commit decode in the burst table, the
+one-hot clear of the free tracker and the read-line queue in bnt_rd. The best run is -2 ps.
+The miss is in the known-issues list.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at any
@@ -227,5 +229,16 @@ alone, after the read turns were added.
 
 ## Known issues
 
-The list is [dv/known_issues.txt](dv/known_issues.txt), a line and a reason each, covering
-failing tests, missed targets and parts not built yet.
+Release 1.0 has every feature of the specification, and no data corruption or hang is known.
+The list below is kept, a line and a reason each, in
+[dv/known_issues.txt](dv/known_issues.txt), which `make test` reads. Every entry is a missed
+target or a limit of the checks, not a failing test.
+
+| entry | what is missed, and why |
+| --- | --- |
+| timing before placement | `make synth` misses 425 MHz by 245 ps (total -3.0 ns) on paths from bnt_trk's tracker state into bnt_ord's next chain head, from i_hp_rsp_tag into the same registers, and in bnt_trk's free-tracker pick. The best of eight runs, each after changes to the RTL, gave -2 ps. Each unit meets the clock after layout. |
+| layout scope | `make pnr` lays out each unit alone at NTRK=16 and NCHAIN=4, so paths between units, the selections across all 128 trackers and the top level's own logic are timed only by `make synth`. |
+| formal scope | The proofs check the properties in `formal/` at NTRK=4 and NCHAIN=2. The RTL's own assertions run only in simulation, because the formal front end does not take them, and bnt_ord's write-data fields are not checked. |
+| gate-level scope | `make gls` runs t_smoke on the synthesized netlist at NTRK=16 and NCHAIN=4, not on a routed one, and checks from unknown values only the control outputs over 200 idle cycles. |
+| harness size | The harness models 128 trackers and 16 chains only. Built at NTRK=16 it fails 9 tests on figures of the full size, and only t_smoke is used there. |
+| counters | The 64-bit event counters are never run past 2^32 events in a test. |
