@@ -402,10 +402,10 @@ writes build/coverage/cover_points.txt and the uncovered RTL points.
      - Measured
    * - RTL lines reached, after exclusions
      - 90%
-     - 100.0% (381 of 381)
+     - 100.0% (350 of 350)
    * - RTL branches reached, after exclusions
      - 90%
-     - 99.6% (540 of 542)
+     - 100.0% (552 of 552)
    * - Cover points hit
      - every one
      - 287 of 287
@@ -415,9 +415,10 @@ Not checked
 
 * An aged merge no longer exists. A partial line is merged with its old data as the commit
   queue reads it, and AGE_LIMIT applies to R reads only, so there is no cover point for it.
-* Two branches of bnt_buf are not reached: a data-slot take in a cycle in which no new offer
-  is loaded (bnt_buf.sv line 220), and an aged R read that stays at the age limit for a
-  further cycle behind snoop data (line 310).
+* The clear of bnt_buf's data-slot offer on a take that loads no new offer is excluded from
+  the coverage figures, because a take always leaves a free slot to load (the assertion
+  a_wtake_reload checks this in simulation). The aged R read that waits at the age limit
+  behind snoop data is reached by t_cover_aged_snoop.
 * Request fairness is checked in windows that the harness can bound from the ports. A read
   line's wait is taken to start no earlier than 16 cycles after the post that frees its
   slot (and, in t_release_fair_slots, 8 cycles after the R beat that frees a read slot), and a

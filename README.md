@@ -89,8 +89,9 @@ simulation assertions of the formal property modules, and the whole harness list
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
-run and are reported, but do not fail the target. `.ci/run` took 10.5 minutes of wall time and
-49 minutes of CPU time on an 8-core machine.
+run and are reported, but do not fail the target. `.ci/run` took 13.3 minutes of wall time and
+62 minutes of CPU time on an 8-core machine, from a fresh clone with an empty HOME (226
+passed, 0 failed in `make test`).
 
 Other targets: `make synth` (full-size synthesis and timing), `make pnr` (layout of each unit,
 below), `make model` (protocol models), `make -C dv/tb full` (requirement-size runs) and
@@ -113,9 +114,8 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 `make mutants-ci` applies every row of the mutant table ([dv/mutants/](dv/mutants/README.rst))
 to a copy of the RTL and runs the tests that must catch it, half of `nproc` rows at once. The
 harness rows share one build of the harness and recompile only the model files that their
-fault changes. On an 8-core machine shared with other builds, a run of all 30 rows took 5.0
-minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_JOBS=2`), and
-9.6 minutes pinned to two of the cores with `NPROC=2`.
+fault changes. In the release's CI run on 8 cores, all 30 rows took 3.9 minutes. An earlier
+run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 
 ## Measured results
 
@@ -129,7 +129,7 @@ minutes of wall time and 17 minutes of CPU time with two rows at once (`MUTANT_J
 | commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst (261 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines, 99.6% of branches | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (350), 100.0% of branches (552) | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 
@@ -180,7 +180,7 @@ Placement and routing (`make pnr`) run one unit at a time, because a design past
 is laid out at a reduced size or unit by unit, and the top level stays far past that at any
 size: 99,844 cells at NTRK=16 and NCHAIN=4, and 86,096 at NTRK=4 and NCHAIN=2, since most of
 its logic does not grow with the number of trackers. Each of the eight units is laid out
-alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,403 cells. The line
+alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,116 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
 follow NTRK. Every unit's logic is in one layout. Only the top level's own logic (the
 o_hp_active register and the gates that join event signals) is in none.
@@ -209,23 +209,22 @@ detailed routing and extraction, `make pnr`:
 
 | unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bnt_axi_in | 34,403 | 6,023 | 59.2% | 261.8 | 72.9 | 614.1 | 24.2 | 0 | 0 |
-| bnt_trk | 9,800 | 1,659 | 56.2% | 505.1 | 65.5 | 730.7 | 25.8 | 0 | 0 |
+| bnt_axi_in | 34,116 | 6,028 | 59.3% | 297.3 | 73.1 | 635.5 | 24.4 | 0 | 0 |
+| bnt_trk | 9,812 | 1,665 | 56.4% | 390.8 | 82.1 | 670.2 | 26.2 | 0 | 0 |
 | bnt_req | 3,479 | 912 | 87.6% | 261.8 | 0.0 | 622.0 | 0.0 | 0 | 0 |
-| bnt_ord | 17,775 | 3,672 | 68.4% | 124.4 | 70.9 | 554.2 | 16.2 | 0 | 0 |
+| bnt_ord | 16,364 | 3,628 | 70.8% | 286.5 | 73.3 | 630.1 | 19.3 | 0 | 0 |
 | bnt_snp | 7,819 | 1,536 | 61.3% | 492.3 | 0.0 | 724.4 | 0.0 | 0 | 0 |
 | bnt_buf | 7,099 | 4,621 (2,528 of macros) | 61.4% | 490.3 | 92.7 | 768.1 | 16.8 | 0 | 0 |
-| bnt_rd | 11,614 | 2,199 | 59.3% | 118.1 | 59.9 | 550.0 | 16.9 | 0 | 0 |
-| bnt_csr | 8,380 | 1,276 | 52.0% | 498.8 | 69.1 | 1,091.3 | 31.9 | 0 | 0 |
+| bnt_rd | 11,793 | 2,216 | 58.7% | 271.4 | 43.2 | 622.4 | 17.8 | 0 | 0 |
+| bnt_csr | 8,170 | 1,271 | 52.4% | 748.1 | 74.7 | 1,224.7 | 26.5 | 0 | 0 |
 
 Every figure meets its target (no negative slack, no unrouted net, no router violation). The
 hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 (i_oslot_idx to o_issue_old_slot, i_hp_snp_addr to o_scam_laddr), where both minimum delays
-are 0. Utilisation is the cell
-area over the core area, fill excluded. The routed netlist of each unit was proved equal to
-its RTL at the size laid out by the equivalence checker, in `make pnr`, which took 8.3
-minutes on 6 cores. The rows of bnt_req and bnt_rd come from a later run of those two units
-alone, after the read turns were added.
+are 0. Utilisation is the cell area over the core area, fill excluded. The routed netlist
+of each unit was proved equal to its RTL at the size laid out by the equivalence checker, in
+`make pnr`, which took 9.1 minutes with 7 cores (`PNR_CORES=7`), run from a fresh clone of
+the release's RTL with an empty HOME.
 
 ## Known issues
 
