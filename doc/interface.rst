@@ -951,8 +951,8 @@ home latency L of 80 cycles:
      - 0.80 lines per cycle
 
 A line holds its tracker for about L + 12 cycles, so by Little's law the trackers needed are
-the rate times (L + 12). The second and third columns below are computed from that formula. The
-last column is the line rate measured by ``make -C dv/tb sweep``, which runs t_line_rate
+the rate times (L + 12). The second and third columns below are computed from that formula.
+The last column is the line rate measured by ``make -C dv/tb sweep``, which runs t_line_rate
 (seed 1) over 20,000 lines of aligned 4 to 16 line bursts on 16 IDs with no snoops at each
 home latency.
 
