@@ -99,7 +99,7 @@ below), `make model` (protocol models), `make -C dv/tb full` (requirement-size r
 outside CI, synthesizes the design at 16 trackers and 4 chains with the full buffer, runs
 t_smoke on the netlist and checks in the simulator that every valid and ready,
 `o_hp_active`, `o_irq`, `o_pready` and `o_pslverr` is known in each cycle after reset from
-unknown values (both pass, 3 to 7 minutes on a shared 8-core machine).
+unknown values (both pass, 4.8 minutes from a fresh clone of the release's RTL).
 
 `make coverage` rebuilds the unit testbenches and the harness under `build/coverage/` with
 Verilator's line coverage, which also counts both arms of every `if` and conditional operator
@@ -132,6 +132,11 @@ run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 | line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (350), 100.0% of branches (552) | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
+| protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
+| setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | -245 ps (missed, see Known issues) | `make synth` |
+| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units | `make pnr` |
+| routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr` |
+| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known | `make gls` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
 (`make -C dv/tb sweep`):
@@ -177,9 +182,9 @@ one-hot clear of the free tracker and the read-line queue in bnt_rd. The best ru
 The miss is in the known-issues list.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
-is laid out at a reduced size or unit by unit, and the top level stays far past that at any
-size: 99,844 cells at NTRK=16 and NCHAIN=4, and 86,096 at NTRK=4 and NCHAIN=2, since most of
-its logic does not grow with the number of trackers. Each of the eight units is laid out
+is laid out at a reduced size or unit by unit, and the top level stays far past that at
+reduced sizes: 98,641 cells at NTRK=16 and NCHAIN=4 (`make gls`), since most of its logic
+does not grow with the number of trackers. Each of the eight units is laid out
 alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,116 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
 follow NTRK. Every unit's logic is in one layout. Only the top level's own logic (the
