@@ -26,7 +26,6 @@ module bnt_ord_rlx
   logic [NTRK-1:0] pick_gnt;
   logic            pick_any;
   logic [  TW-1:0] unused_pick_idx;
-  logic [  TW-1:0] idx;
 
   // candidates, less the line that commits now
   always_ff @(posedge i_clk) begin
@@ -61,17 +60,8 @@ module bnt_ord_rlx
   end
 
   // picked line against live state
-  always_comb begin
-    idx = '0;
-    for (int i = 0; i < NTRK; i++) begin
-      if (pick_r[i]) begin
-        idx = idx | TW'(i);
-      end
-    end
-  end
-
   assign o_valid  = |(pick_r & i_ok);
-  assign o_idx    = idx;
+  assign o_idx    = TW'(vector_encode(VECTOR_W'(pick_r), NTRK));
   assign o_onehot = pick_r;
 
   a_pick_onehot :
