@@ -59,7 +59,7 @@ module bnt_buf
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
 
   // W leaves OLD_SLOT_RESERVE slots for old data, so lines that hold their data can always
-  // take an old-data slot, and reads leave the same reserve. The count includes the offers.
+  // take an old-data slot, and reads leave two slots more. The count includes the offers.
   // The offers load the lowest, the second and the highest free slot, so the old-data offer
   // needs NUM_OFFER free slots besides the offers counted, more than five in all. A reserve of
   // at least NUM_OFFER keeps a free slot to load the data offer whenever it is taken.
