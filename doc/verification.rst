@@ -432,6 +432,12 @@ Not checked
   are not seen at the ports, so a head's count starts at the post of the line ahead rather than
   at its commit, and each write is measured to its write-data message with the commit-to-post
   time of 2 CQ_DEPTH + 1 cycles added to T.
+* The snoop credit is checked at the ports only in that o_hp_snp_ready stays high while the
+  home takes every response at once. That it falls at exactly four unanswered snoops is
+  checked by an assertion in bnt_snp, in simulation.
+* A W beat's o_wready is checked only against the rules that forbid it, not against the
+  cycles in which it must be high, because the specification lets it fall for buffer and
+  staging backpressure.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
