@@ -435,9 +435,8 @@ Not checked
 * The snoop credit is checked at the ports only in that o_hp_snp_ready stays high while the
   home takes every response at once. That it falls at exactly four unanswered snoops is
   checked by an assertion in bnt_snp, in simulation.
-* A W beat's o_wready is checked only against the rules that forbid it, not against the
-  cycles in which it must be high, because the specification lets it fall for buffer and
-  staging backpressure.
+* No test checks the cycles in which o_wready must be high, because the specification lets
+  it fall for buffer and staging backpressure.
 * The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
   the unit testbenches and make formal, not by the harness.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
