@@ -402,10 +402,10 @@ writes build/coverage/cover_points.txt and the uncovered RTL points.
      - Measured
    * - RTL lines reached, after exclusions
      - 90%
-     - 100.0% (350 of 350)
+     - 100.0% (348 of 348)
    * - RTL branches reached, after exclusions
      - 90%
-     - 100.0% (552 of 552)
+     - 100.0% (550 of 550)
    * - Cover points hit
      - every one
      - 287 of 287

@@ -129,7 +129,7 @@ run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 | commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst (261 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (350), 100.0% of branches (552) | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (348), 100.0% of branches (550) | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
