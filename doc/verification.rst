@@ -191,9 +191,12 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
    * - t_release_reset_stale (2 seeds)
      - Resets of 1 to 3 cycles with nothing in flight, over committed lines whose write data is
        held, during a half-sent R burst with RD_ONCE outstanding, and over owned lines whose
-       snoop answers are held. In the first cycle after each reset two of the lines are written
-       again, all eight are read on the writing ID and one is snooped. The read must return the
-       new bytes for the rewritten lines and the home's line for the rest.
+       snoop answers are held. During the R burst a late read is sent for a line that an agent
+       holds, and reset comes 1 to 10 cycles after its RD_ONCE, while the home still recalls the
+       line. Each late RD_ONCE must be outstanding at its reset. In the first cycle after each
+       reset two of the lines are written again, all eight are read on the writing ID and one is
+       snooped. The read must return the new bytes for the rewritten lines and the home's line for
+       the rest.
    * - t_release_hammer_shared (2 seeds)
      - Eight lines taken back by agents every 0 to 70 cycles. Full lines on two IDs are held to
        the commit bound, over one line of each ID and two lines that both IDs write, and partial,

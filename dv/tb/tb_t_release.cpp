@@ -598,6 +598,8 @@ TB_TEST(t_release_reset_stale, 600000) {
   const int lines = 8;
   const int rewritten = 2;
   const int reader = 30;
+  // cycles from the late RD_ONCE to the reset, inside the home's recall from the agent
+  const uint64_t late_reset = 10;
   enum Situation { kIdle, kCommitted, kReading, kSnooped, kSituations };
 
   std::map<uint64_t, Line> expected;
@@ -621,8 +623,25 @@ TB_TEST(t_release_reset_stale, 600000) {
   axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return w_open; };
   env.reset_hooks.push_back([&](uint64_t) { axi.clear_queued(); });
 
+  // late RD_ONCE still outstanding at a reset
+  uint64_t late_line = 0;
+  bool late_open = false;
+  int late_dropped = 0;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op == kReqRdOnce && event.line == late_line) late_open = true;
+  });
+  env.home.read_data_hooks.push_back([&](uint64_t, uint64_t line, int) {
+    if (line == late_line) late_open = false;
+  });
+  env.reset_hooks.push_back([&](uint64_t) {
+    late_dropped += late_open;
+    late_open = false;
+  });
+
   for (int round = 0; round < rounds; round++) {
     const uint64_t base = 0x45000000 + 0x100 * round;
+    const uint64_t late_read = base + 0x90;
+    late_line = late_read;
     const int situation = round % kSituations;
     id = 1 + round % 6;
     read_order.clear();
@@ -644,7 +663,14 @@ TB_TEST(t_release_reset_stale, 600000) {
       axi.read(read_of(reader, addr_of(base), lines - 1));
       axi.read(read_of(reader + 1, addr_of(base + 0x80), 1));
       must(env.run_until([&] { return axi.r_beats() > beats; }, 5000, "the first R beat"));
-      env.step(rng.below(6));
+
+      // a late read whose RD_ONCE waits at the home behind an agent's recall across the reset,
+      // the agent taking the line with an empty mask so that memory keeps its value
+      Line untouched{};
+      env.agents.own_at(6, late_read, 0, untouched, env.cycle());
+      axi.read(read_of(reader + 2, addr_of(late_read), 0));
+      must(env.run_until([&] { return late_open; }, 200, "the late RD_ONCE"));
+      env.step(rng.below(late_reset));
     } else if (situation == kSnooped) {
       w_open = false;
       axi.write(axi.make_lines(id, base, lines / 2, 0, rng));
@@ -669,10 +695,6 @@ TB_TEST(t_release_reset_stale, 600000) {
              "part of the burst", round, ull(sent));
     }
 
-    // no RD_ONCE lands just before the reset, where the harness home would answer it in the
-    // reset cycle
-    env.home.config().req_hold.push_back({env.cycle() + 1, 4});
-    env.step(4);
     env.reset(rng.range(1, 3));
     env.home.config().wd_hold.clear();
     env.home.config().sr_hold.clear();
@@ -704,7 +726,11 @@ TB_TEST(t_release_reset_stale, 600000) {
   }
   settle(env);
   expect(env, checked == rounds * lines, "%d lines read after reset, expected %d", checked, rounds * lines);
-  note(env, "%d resets, %d lines read in the first cycle after them, %d stale", rounds, checked, stale);
+  const int reading_rounds = (rounds + kSituations - 1 - kReading) / kSituations;
+  expect(env, late_dropped == reading_rounds, "a late RD_ONCE was outstanding at %d resets, expected %d", late_dropped,
+         reading_rounds);
+  note(env, "%d resets, %d of them with a late RD_ONCE outstanding, %d lines read in the first cycle after them, %d "
+       "stale", rounds, late_dropped, checked, stale);
 }
 
 // every kind of traffic at once on 48 shared lines, with resets, then the counters against the
