@@ -207,9 +207,10 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
      - 30,000 cycles of bursts of every type and size on 24 IDs over 48 shared lines, reads on
        the same IDs, snoops, agent writes with any mask, poisoned beats and home lines, three
        stash windows, STASH_EN switched and counters read under traffic, backpressure and
-       hold-offs on every channel, and a reset every 3,000 to 9,000 cycles. Once the bridge is
-       idle, COMMIT, STASH, BERR, POISON, SNOOP, SNP_HIT, LOSS, RD_HOME and PERR must equal the
-       events seen at the ports since the last reset.
+       hold-offs on every channel, and a reset every 3,000 to 9,000 cycles. Each reset waits up
+       to 500 cycles for an RD_ONCE to be outstanding, and at least one reset must find one. Once
+       the bridge is idle, COMMIT, STASH, BERR, POISON, SNOOP, SNP_HIT, LOSS, RD_HOME and PERR
+       must equal the events seen at the ports since the last reset.
    * - t_release_stray_messages
      - Full and partial writes and reads, with a GRANT, GRANT_D or RD_DATA repeated in the
        cycle after three in ten real ones, and a GRANT_D or GRANT sent for three in ten trackers

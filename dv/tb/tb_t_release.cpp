@@ -744,6 +744,7 @@ TB_TEST(t_release_mix, 3000000) {
   const int ids = 24;
   const uint64_t cycles = env.options().full ? 200000 : 30000;
   const uint64_t reset_gap = 6000;
+  const uint64_t read_reach = 500;
 
   axi.config().w_valid_percent = 85;
   axi.config().aw_valid_percent = 80;
@@ -794,6 +795,7 @@ TB_TEST(t_release_mix, 3000000) {
 
   bool traffic = true;
   uint64_t resets = 0;
+  uint64_t resets_reading = 0;
   uint64_t next_reset = env.cycle() + reset_gap / 2 + rng.below(reset_gap);
   uint64_t bursts = 0;
   env.reset_hooks.push_back([&](uint64_t) { axi.clear_queued(); });
@@ -838,14 +840,10 @@ TB_TEST(t_release_mix, 3000000) {
     env.step(1);
     if (env.cycle() < next_reset) continue;
 
-    // The harness home starts an RD_ONCE that waited behind another transaction of its line in
-    // the first reset cycle, before it sees the reset, and reports read data during reset. So
-    // the request channel is held until every RD_ONCE has its RD_DATA, and reset comes then.
-    env.home.config().req_hold.push_back({env.cycle() + 1, kForever});
-    env.run_until([&] { return rd_data == rd_once; }, 2000, "RD_DATA of every RD_ONCE before the reset");
+    // the reset waits a little for an RD_ONCE to be outstanding
+    for (uint64_t wait = 0; wait < read_reach && rd_once == rd_data; wait++) env.step(1);
+    resets_reading += rd_once > rd_data;
     env.assert_reset(rng.range(1, 3));
-    env.step(1);
-    env.home.config().req_hold.clear();
     resets++;
     next_reset = env.cycle() + reset_gap / 2 + rng.below(reset_gap);
   }
@@ -867,9 +865,11 @@ TB_TEST(t_release_mix, 3000000) {
            counter, ull(value), ull(events[counter]));
   }
   settle(env);
-  note(env, "%llu bursts, %llu resets, %llu lines posted (%llu stashed, %llu since the last reset), %llu R beats, %llu "
-       "snoops", ull(bursts), ull(resets), ull(env.home.stats().writes), ull(env.home.stats().stashes),
-       ull(events[kCntCommit]), ull(axi.r_beats()), ull(env.home.stats().snoops));
+  expect(env, resets_reading > 0, "no RD_ONCE was outstanding at any of %llu resets", ull(resets));
+  note(env, "%llu bursts, %llu resets (%llu with RD_ONCE outstanding), %llu lines posted (%llu stashed, %llu since the "
+       "last reset), %llu R beats, %llu snoops", ull(bursts), ull(resets), ull(resets_reading),
+       ull(env.home.stats().writes), ull(env.home.stats().stashes), ull(events[kCntCommit]), ull(axi.r_beats()),
+       ull(env.home.stats().snoops));
 }
 
 // eight lines hammered at different rates: full lines on two IDs held to the commit bound, one
