@@ -180,6 +180,13 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        tracker or read entry may issue twice from that cycle to the line's RD_ONCE. At least 8
        read lines must wait so, and the new trackers must request twice before the last
        RD_ONCE.
+   * - t_release_fair_trackers
+     - Three waves of 64 lines whose W is held, each taken back by an agent at its first grant,
+       while reads of other lines on IDs without writes keep every read entry requesting, with R
+       open and the request channel ready in 30% of cycles. A tracker waits from the cycle after
+       the handshake of its INV to the first cycle its next request is shown. In that window no
+       other tracker may issue more than one request and no read entry more than one RD_ONCE.
+       Every tracker must request again, and at least 16 waits must hold 16 or more RD_ONCE.
    * - t_release_read_orders (2 seeds)
      - Rounds of four single-line writes, full or partial, clean or poisoned, over clean or
        poisoned home lines, with write data or requests held. Each write is read on its own ID
@@ -277,7 +284,9 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        re-requests), t_meet_request_fair_slots (read slots held by write data and then freed
        one post at a time with R held, so read turns end for lack of a slot),
        t_release_fair_entries (read lines that find a read entry one at a time),
-       t_release_fair_slots (read lines that may take a slot only as held write data posts).
+       t_release_fair_slots (read lines that may take a slot only as held write data posts),
+       t_release_fair_trackers (trackers that wait after a loss while every read entry
+       re-requests).
      -
    * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
      - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
@@ -426,10 +435,11 @@ Not checked
 * Request fairness is checked in windows that the harness can bound from the ports. A read
   line's wait is taken to start no earlier than 16 cycles after the post that frees its
   slot (and, in t_release_fair_slots, 8 cycles after the R beat that frees a read slot), and a
-  tracker's wait from its first INV, so waits that start inside bnt_rd's lookup are not
-  checked. Only the read side is checked, not a tracker that waits behind read
-  entries. The 2-cycle request figure is checked by no test and enters only through the
-  commit bound that BoundCheck measures.
+  tracker's wait from the cycle after the handshake of its first INV, so waits that start
+  inside bnt_rd's lookup are not checked. A tracker's first request, whose wait starts at an
+  allocation that the ports do not show, is not checked, nor a request after a second loss,
+  which a starved tracker makes only as its chain's head. The 2-cycle request figure is
+  checked by no test and enters only through the commit bound that BoundCheck measures.
 * BoundCheck takes t0 from the ports, as the latest of two cycles after the line's W beat, one
   cycle after the post of the line ahead in its chain, and two cycles after the post of the
   line's earlier write on any ID (a write dropped by reset leaves nothing to wait for). Commits

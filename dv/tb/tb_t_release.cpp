@@ -457,6 +457,138 @@ TB_TEST(t_release_fair_slots, 400000) {
        ull(early_reads), reads, ull(wait.waited()), ull(wait.longest_wait()), ull(wait.busiest_wait()), wait.worst());
 }
 
+// trackers that lose their line once and request again while read lines keep every read entry
+// requesting, behind a throttled request channel: no other tracker and no read entry issues
+// twice while a tracker waits
+TB_TEST(t_release_fair_trackers, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  env.home.config().grant_latency = 20;
+  env.home.config().read_latency = 6;
+  env.home.config().req_ready_percent = 30;
+  const uint64_t base = 0x4A000000;
+  const uint64_t read_base = 0x4A100000;
+  const int lines_per_burst = 8;
+  const int bursts = 8;
+  const int wave_lines = bursts * lines_per_burst;
+  const int waves = 3;
+  const int read_ids = 8;
+  const int read_lines = 256;
+  const size_t queued_reads = 8;
+  auto hammered = [&](uint64_t line) { return line >= base && line < base + waves * wave_lines; };
+
+  struct Request {
+    uint64_t shown;
+    int op;
+    int tag;
+    uint64_t line;
+  };
+  std::vector<Request> requests;
+  std::map<uint64_t, uint64_t> first_loss;
+  std::set<uint64_t> again;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    requests.push_back({env.home.request_shown(), event.op, event.tag, event.line});
+    if (event.op != kReqRdOnce && first_loss.count(event.line)) again.insert(event.line);
+  });
+  env.home.answer_hooks.push_back([&](uint64_t cycle, uint64_t line, int op) {
+    if ((op == kSrInv || op == kSrInvData) && hammered(line)) first_loss.emplace(line, cycle);
+  });
+
+  // an agent takes each line back at its first grant only, so no tracker starves
+  std::set<uint64_t> granted;
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    if (hammered(line) && granted.insert(line).second) env.agents.read_at(5, line, cycle + 1);
+  });
+
+  // reads of lines nobody writes, on IDs without writes, keep every read entry busy
+  bool reading = true;
+  uint64_t reads = 0;
+  env.tickers.push_back([&](uint64_t) {
+    while (reading && axi.queued_reads() < queued_reads) {
+      axi.read(read_of(40 + static_cast<int>(reads % read_ids), addr_of(read_base + reads % read_lines), 0));
+      reads++;
+    }
+  });
+
+  // W held, so every tracker holds its line without data and never commits inside a wave
+  bool w_open = false;
+  axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return w_open; };
+  for (int wave = 0; wave < waves; wave++) {
+    const uint64_t first_line = base + wave * wave_lines;
+    const size_t lost_before = again.size();
+    w_open = false;
+    for (int k = 0; k < bursts; k++) {
+      axi.write(axi.make_lines(1 + k, first_line + lines_per_burst * k, lines_per_burst, 0, env.rng));
+    }
+    must(env.run_until([&] { return again.size() == lost_before + wave_lines; }, 20000,
+                       "the request after the loss of every line of the wave"));
+    w_open = true;
+    must(env.run_until([&] { return axi.writes_open() == 0 && axi.queued_writes() == 0; }, 20000,
+                       "B of every burst of the wave"));
+  }
+  reading = false;
+  settle(env);
+
+  // a tracker waits from the cycle after the handshake of its first INV to its next request
+  int windows = 0;
+  int contended = 0;
+  int worst_tracker = 0;
+  int worst_entry = 0;
+  uint64_t busiest = 0;
+  uint64_t longest = 0;
+  std::string worst_case;
+  for (const auto& loss : first_loss) {
+    const uint64_t from = loss.second + 1;
+    const Request* next = nullptr;
+    for (const Request& request : requests) {
+      if (request.op != kReqRdOnce && request.line == loss.first && request.shown >= from) {
+        next = &request;
+        break;
+      }
+    }
+    if (!next) continue;
+    windows++;
+    longest = std::max(longest, next->shown - from);
+
+    std::map<int, int> trackers;
+    std::map<int, int> entries;
+    uint64_t rd_once = 0;
+    for (const Request& request : requests) {
+      if (request.shown < from || request.shown >= next->shown) continue;
+      if (request.op == kReqRdOnce) {
+        worst_entry = std::max(worst_entry, ++entries[request.tag]);
+        rd_once++;
+      } else if (request.tag != next->tag) {
+        worst_tracker = std::max(worst_tracker, ++trackers[request.tag]);
+      }
+    }
+    busiest = std::max(busiest, rd_once);
+    contended += rd_once >= static_cast<uint64_t>(kNumReadEntries);
+    int tracker_most = 0;
+    int entry_most = 0;
+    for (const auto& entry : trackers) tracker_most = std::max(tracker_most, entry.second);
+    for (const auto& entry : entries) entry_most = std::max(entry_most, entry.second);
+    if ((tracker_most > 1 || entry_most > 1) && worst_case.empty()) {
+      char text[256];
+      snprintf(text, sizeof(text),
+               "tracker %d (line 0x%llx) waited from cycle %llu to cycle %llu, while another tracker issued %d "
+               "requests and a read entry %d RD_ONCE", next->tag, ull(loss.first), ull(from), ull(next->shown),
+               tracker_most, entry_most);
+      worst_case = text;
+    }
+  }
+
+  expect(env, windows == waves * wave_lines, "%d trackers requested again after their first loss, expected %d",
+         windows, waves * wave_lines);
+  expect(env, contended >= wave_lines / 4, "only %d tracker waits held %d or more RD_ONCE, too few to test the rule",
+         contended, kNumReadEntries);
+  expect(env, worst_tracker <= 1 && worst_entry <= 1, "a tracker or read entry issued twice while a tracker waited: %s",
+         worst_case.c_str());
+  note(env, "%d tracker waits of up to %llu cycles, %d with %d or more RD_ONCE inside and up to %llu, %llu read lines; "
+       "while a tracker waited another tracker issued at most %d requests and a read entry at most %d", windows,
+       ull(longest), contended, kNumReadEntries, ull(busiest), ull(reads), worst_tracker, worst_entry);
+}
+
 // reads of a line on its writing ID and on others, a snoop, an agent write and a second write,
 // each at its own offset from the AW of a full or partial, clean or poisoned line
 TB_TEST(t_release_read_orders, 800000) {
