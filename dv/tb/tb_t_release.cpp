@@ -457,6 +457,138 @@ TB_TEST(t_release_fair_slots, 400000) {
        ull(early_reads), reads, ull(wait.waited()), ull(wait.longest_wait()), ull(wait.busiest_wait()), wait.worst());
 }
 
+// trackers that lose their line once and request again while read lines keep every read entry
+// requesting, behind a throttled request channel: no other tracker and no read entry issues
+// twice while a tracker waits
+TB_TEST(t_release_fair_trackers, 400000) {
+  start(env);
+  AxiMaster& axi = env.axi;
+  env.home.config().grant_latency = 20;
+  env.home.config().read_latency = 6;
+  env.home.config().req_ready_percent = 30;
+  const uint64_t base = 0x4A000000;
+  const uint64_t read_base = 0x4A100000;
+  const int lines_per_burst = 8;
+  const int bursts = 8;
+  const int wave_lines = bursts * lines_per_burst;
+  const int waves = 3;
+  const int read_ids = 8;
+  const int read_lines = 256;
+  const size_t queued_reads = 8;
+  auto hammered = [&](uint64_t line) { return line >= base && line < base + waves * wave_lines; };
+
+  struct Request {
+    uint64_t shown;
+    int op;
+    int tag;
+    uint64_t line;
+  };
+  std::vector<Request> requests;
+  std::map<uint64_t, uint64_t> first_loss;
+  std::set<uint64_t> again;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    requests.push_back({env.home.request_shown(), event.op, event.tag, event.line});
+    if (event.op != kReqRdOnce && first_loss.count(event.line)) again.insert(event.line);
+  });
+  env.home.answer_hooks.push_back([&](uint64_t cycle, uint64_t line, int op) {
+    if ((op == kSrInv || op == kSrInvData) && hammered(line)) first_loss.emplace(line, cycle);
+  });
+
+  // an agent takes each line back at its first grant only, so no tracker starves
+  std::set<uint64_t> granted;
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    if (hammered(line) && granted.insert(line).second) env.agents.read_at(5, line, cycle + 1);
+  });
+
+  // reads of lines nobody writes, on IDs without writes, keep every read entry busy
+  bool reading = true;
+  uint64_t reads = 0;
+  env.tickers.push_back([&](uint64_t) {
+    while (reading && axi.queued_reads() < queued_reads) {
+      axi.read(read_of(40 + static_cast<int>(reads % read_ids), addr_of(read_base + reads % read_lines), 0));
+      reads++;
+    }
+  });
+
+  // W held, so every tracker holds its line without data and never commits inside a wave
+  bool w_open = false;
+  axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return w_open; };
+  for (int wave = 0; wave < waves; wave++) {
+    const uint64_t first_line = base + wave * wave_lines;
+    const size_t lost_before = again.size();
+    w_open = false;
+    for (int k = 0; k < bursts; k++) {
+      axi.write(axi.make_lines(1 + k, first_line + lines_per_burst * k, lines_per_burst, 0, env.rng));
+    }
+    must(env.run_until([&] { return again.size() == lost_before + wave_lines; }, 20000,
+                       "the request after the loss of every line of the wave"));
+    w_open = true;
+    must(env.run_until([&] { return axi.writes_open() == 0 && axi.queued_writes() == 0; }, 20000,
+                       "B of every burst of the wave"));
+  }
+  reading = false;
+  settle(env);
+
+  // a tracker waits from the cycle after the handshake of its first INV to its next request
+  int windows = 0;
+  int contended = 0;
+  int worst_tracker = 0;
+  int worst_entry = 0;
+  uint64_t busiest = 0;
+  uint64_t longest = 0;
+  std::string worst_case;
+  for (const auto& loss : first_loss) {
+    const uint64_t from = loss.second + 1;
+    const Request* next = nullptr;
+    for (const Request& request : requests) {
+      if (request.op != kReqRdOnce && request.line == loss.first && request.shown >= from) {
+        next = &request;
+        break;
+      }
+    }
+    if (!next) continue;
+    windows++;
+    longest = std::max(longest, next->shown - from);
+
+    std::map<int, int> trackers;
+    std::map<int, int> entries;
+    uint64_t rd_once = 0;
+    for (const Request& request : requests) {
+      if (request.shown < from || request.shown >= next->shown) continue;
+      if (request.op == kReqRdOnce) {
+        worst_entry = std::max(worst_entry, ++entries[request.tag]);
+        rd_once++;
+      } else if (request.tag != next->tag) {
+        worst_tracker = std::max(worst_tracker, ++trackers[request.tag]);
+      }
+    }
+    busiest = std::max(busiest, rd_once);
+    contended += rd_once >= static_cast<uint64_t>(kNumReadEntries);
+    int tracker_most = 0;
+    int entry_most = 0;
+    for (const auto& entry : trackers) tracker_most = std::max(tracker_most, entry.second);
+    for (const auto& entry : entries) entry_most = std::max(entry_most, entry.second);
+    if ((tracker_most > 1 || entry_most > 1) && worst_case.empty()) {
+      char text[256];
+      snprintf(text, sizeof(text),
+               "tracker %d (line 0x%llx) waited from cycle %llu to cycle %llu, while another tracker issued %d "
+               "requests and a read entry %d RD_ONCE", next->tag, ull(loss.first), ull(from), ull(next->shown),
+               tracker_most, entry_most);
+      worst_case = text;
+    }
+  }
+
+  expect(env, windows == waves * wave_lines, "%d trackers requested again after their first loss, expected %d",
+         windows, waves * wave_lines);
+  expect(env, contended >= wave_lines / 4, "only %d tracker waits held %d or more RD_ONCE, too few to test the rule",
+         contended, kNumReadEntries);
+  expect(env, worst_tracker <= 1 && worst_entry <= 1, "a tracker or read entry issued twice while a tracker waited: %s",
+         worst_case.c_str());
+  note(env, "%d tracker waits of up to %llu cycles, %d with %d or more RD_ONCE inside and up to %llu, %llu read lines; "
+       "while a tracker waited another tracker issued at most %d requests and a read entry at most %d", windows,
+       ull(longest), contended, kNumReadEntries, ull(busiest), ull(reads), worst_tracker, worst_entry);
+}
+
 // reads of a line on its writing ID and on others, a snoop, an agent write and a second write,
 // each at its own offset from the AW of a full or partial, clean or poisoned line
 TB_TEST(t_release_read_orders, 800000) {
@@ -598,6 +730,8 @@ TB_TEST(t_release_reset_stale, 600000) {
   const int lines = 8;
   const int rewritten = 2;
   const int reader = 30;
+  // cycles from the late RD_ONCE to the reset, inside the home's recall from the agent
+  const uint64_t late_reset = 10;
   enum Situation { kIdle, kCommitted, kReading, kSnooped, kSituations };
 
   std::map<uint64_t, Line> expected;
@@ -621,8 +755,25 @@ TB_TEST(t_release_reset_stale, 600000) {
   axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return w_open; };
   env.reset_hooks.push_back([&](uint64_t) { axi.clear_queued(); });
 
+  // late RD_ONCE still outstanding at a reset
+  uint64_t late_line = 0;
+  bool late_open = false;
+  int late_dropped = 0;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op == kReqRdOnce && event.line == late_line) late_open = true;
+  });
+  env.home.read_data_hooks.push_back([&](uint64_t, uint64_t line, int) {
+    if (line == late_line) late_open = false;
+  });
+  env.reset_hooks.push_back([&](uint64_t) {
+    late_dropped += late_open;
+    late_open = false;
+  });
+
   for (int round = 0; round < rounds; round++) {
     const uint64_t base = 0x45000000 + 0x100 * round;
+    const uint64_t late_read = base + 0x90;
+    late_line = late_read;
     const int situation = round % kSituations;
     id = 1 + round % 6;
     read_order.clear();
@@ -644,7 +795,14 @@ TB_TEST(t_release_reset_stale, 600000) {
       axi.read(read_of(reader, addr_of(base), lines - 1));
       axi.read(read_of(reader + 1, addr_of(base + 0x80), 1));
       must(env.run_until([&] { return axi.r_beats() > beats; }, 5000, "the first R beat"));
-      env.step(rng.below(6));
+
+      // a late read whose RD_ONCE waits at the home behind an agent's recall across the reset,
+      // the agent taking the line with an empty mask so that memory keeps its value
+      Line untouched{};
+      env.agents.own_at(6, late_read, 0, untouched, env.cycle());
+      axi.read(read_of(reader + 2, addr_of(late_read), 0));
+      must(env.run_until([&] { return late_open; }, 200, "the late RD_ONCE"));
+      env.step(rng.below(late_reset));
     } else if (situation == kSnooped) {
       w_open = false;
       axi.write(axi.make_lines(id, base, lines / 2, 0, rng));
@@ -669,10 +827,6 @@ TB_TEST(t_release_reset_stale, 600000) {
              "part of the burst", round, ull(sent));
     }
 
-    // no RD_ONCE lands just before the reset, where the harness home would answer it in the
-    // reset cycle
-    env.home.config().req_hold.push_back({env.cycle() + 1, 4});
-    env.step(4);
     env.reset(rng.range(1, 3));
     env.home.config().wd_hold.clear();
     env.home.config().sr_hold.clear();
@@ -704,7 +858,11 @@ TB_TEST(t_release_reset_stale, 600000) {
   }
   settle(env);
   expect(env, checked == rounds * lines, "%d lines read after reset, expected %d", checked, rounds * lines);
-  note(env, "%d resets, %d lines read in the first cycle after them, %d stale", rounds, checked, stale);
+  const int reading_rounds = (rounds + kSituations - 1 - kReading) / kSituations;
+  expect(env, late_dropped == reading_rounds, "a late RD_ONCE was outstanding at %d resets, expected %d", late_dropped,
+         reading_rounds);
+  note(env, "%d resets, %d of them with a late RD_ONCE outstanding, %d lines read in the first cycle after them, %d "
+       "stale", rounds, late_dropped, checked, stale);
 }
 
 // every kind of traffic at once on 48 shared lines, with resets, then the counters against the
@@ -718,6 +876,7 @@ TB_TEST(t_release_mix, 3000000) {
   const int ids = 24;
   const uint64_t cycles = env.options().full ? 200000 : 30000;
   const uint64_t reset_gap = 6000;
+  const uint64_t read_reach = 500;
 
   axi.config().w_valid_percent = 85;
   axi.config().aw_valid_percent = 80;
@@ -768,6 +927,7 @@ TB_TEST(t_release_mix, 3000000) {
 
   bool traffic = true;
   uint64_t resets = 0;
+  uint64_t resets_reading = 0;
   uint64_t next_reset = env.cycle() + reset_gap / 2 + rng.below(reset_gap);
   uint64_t bursts = 0;
   env.reset_hooks.push_back([&](uint64_t) { axi.clear_queued(); });
@@ -812,14 +972,10 @@ TB_TEST(t_release_mix, 3000000) {
     env.step(1);
     if (env.cycle() < next_reset) continue;
 
-    // The harness home starts an RD_ONCE that waited behind another transaction of its line in
-    // the first reset cycle, before it sees the reset, and reports read data during reset. So
-    // the request channel is held until every RD_ONCE has its RD_DATA, and reset comes then.
-    env.home.config().req_hold.push_back({env.cycle() + 1, kForever});
-    env.run_until([&] { return rd_data == rd_once; }, 2000, "RD_DATA of every RD_ONCE before the reset");
+    // the reset waits a little for an RD_ONCE to be outstanding
+    for (uint64_t wait = 0; wait < read_reach && rd_once == rd_data; wait++) env.step(1);
+    resets_reading += rd_once > rd_data;
     env.assert_reset(rng.range(1, 3));
-    env.step(1);
-    env.home.config().req_hold.clear();
     resets++;
     next_reset = env.cycle() + reset_gap / 2 + rng.below(reset_gap);
   }
@@ -841,9 +997,11 @@ TB_TEST(t_release_mix, 3000000) {
            counter, ull(value), ull(events[counter]));
   }
   settle(env);
-  note(env, "%llu bursts, %llu resets, %llu lines posted (%llu stashed, %llu since the last reset), %llu R beats, %llu "
-       "snoops", ull(bursts), ull(resets), ull(env.home.stats().writes), ull(env.home.stats().stashes),
-       ull(events[kCntCommit]), ull(axi.r_beats()), ull(env.home.stats().snoops));
+  expect(env, resets_reading > 0, "no RD_ONCE was outstanding at any of %llu resets", ull(resets));
+  note(env, "%llu bursts, %llu resets (%llu with RD_ONCE outstanding), %llu lines posted (%llu stashed, %llu since the "
+       "last reset), %llu R beats, %llu snoops", ull(bursts), ull(resets), ull(resets_reading),
+       ull(env.home.stats().writes), ull(env.home.stats().stashes), ull(events[kCntCommit]), ull(axi.r_beats()),
+       ull(env.home.stats().snoops));
 }
 
 // eight lines hammered at different rates: full lines on two IDs held to the commit bound, one
