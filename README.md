@@ -89,9 +89,9 @@ simulation assertions of the formal property modules, and the whole harness list
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
-run and are reported, but do not fail the target. `.ci/run` took 13.3 minutes of wall time and
-62 minutes of CPU time on an 8-core machine, from a fresh clone with an empty HOME (226
-passed, 0 failed in `make test`).
+run and are reported, but do not fail the target. `.ci/run` took 11.5 minutes of wall time and
+55 minutes of CPU time on an 8-core machine, from a fresh clone of the release with an empty
+HOME (228 passed, 0 failed in `make test`).
 
 Other targets: `make synth` (full-size synthesis and timing), `make pnr` (layout of each unit,
 below), `make model` (protocol models), `make -C dv/tb full` (requirement-size runs) and
@@ -114,7 +114,7 @@ Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exc
 `make mutants-ci` applies every row of the mutant table ([dv/mutants/](dv/mutants/README.rst))
 to a copy of the RTL and runs the tests that must catch it, half of `nproc` rows at once. The
 harness rows share one build of the harness and recompile only the model files that their
-fault changes. In the release's CI run on 8 cores, all 30 rows took 3.9 minutes. An earlier
+fault changes. In the release's CI run on 8 cores, all 30 rows took 3.3 minutes. An earlier
 run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 
 ## Measured results
