@@ -92,10 +92,8 @@ module bnt_axi_in
 );
 
   localparam int AQ_DEPTH = 2;
-  localparam int SIZE_W = 3;
-  localparam int TYPE_W = 2;
   localparam int WTAG_W = AWUSER_W + CHAIN_W + BURST_W;
-  localparam int AQ_W = ADDR_W + LEN_W + SIZE_W + TYPE_W + WTAG_W;
+  localparam int AQ_W = ADDR_W + LEN_W + SIZE_W + BURST_TYPE_W + WTAG_W;
   localparam int AQ_CNT_W = $clog2(AQ_DEPTH + 1);
   localparam int CMP_W = 1 << $clog2(LADDR_W);
 
@@ -124,7 +122,7 @@ module bnt_axi_in
   logic [ADDR_W-1:0] aq_addr;
   logic [LEN_W-1:0] aq_len;
   logic [SIZE_W-1:0] aq_size;
-  logic [TYPE_W-1:0] aq_burst;
+  logic [BURST_TYPE_W-1:0] aq_burst;
   logic [WTAG_W-1:0] aq_tag;
 
   // segments

@@ -38,8 +38,6 @@ module bnt_axi_rpath
     output logic o_rerr_ev
 );
 
-  localparam int SIZE_W = 3;
-  localparam int TYPE_W = 2;
   localparam int ARQ_DEPTH = 4;
   localparam int ARQ_PTR_W = $clog2(ARQ_DEPTH);
   localparam int ARQ_CNT_W = $clog2(ARQ_DEPTH + 1);
@@ -52,7 +50,7 @@ module bnt_axi_rpath
   logic [ADDR_W-1:0] arq_addr_r[ARQ_DEPTH];
   logic [LEN_W-1:0] arq_len_r[ARQ_DEPTH];
   logic [SIZE_W-1:0] arq_size_r[ARQ_DEPTH];
-  logic [TYPE_W-1:0] arq_burst_r[ARQ_DEPTH];
+  logic [BURST_TYPE_W-1:0] arq_burst_r[ARQ_DEPTH];
   logic [ID_W-1:0] arq_id_r[ARQ_DEPTH];
   logic [NUM_BURST-1:0] arq_wait_r[ARQ_DEPTH];
   logic [ARQ_PTR_W-1:0] arq_wptr_r;

@@ -31,7 +31,6 @@ module bnt_axi_split
   localparam int LOW_W = 12;
   localparam int HIGH_W = LADDR_W - LOW_W;
   localparam int WBYTE_W = WRAP_W + OFFS_W;
-  localparam int SIZE_W = 3;
   localparam int FLAG_W = 2;
   localparam int OUT_W = LADDR_W + BEAT_W + FLAG_W + TAG_W;
   localparam logic [SIZE_W-1:0] SIZE_LINE = SIZE_W'(OFFS_W);

@@ -9,14 +9,16 @@ package bnt_pkg;
   localparam int LEN_W = 8;
   localparam int AWUSER_W = 8;
   localparam int WUSER_W = 1;
+  localparam int SIZE_W = 3;
+  localparam int BURST_TYPE_W = 2;
 
   localparam int AWUSER_STASH = 0;
   localparam int AWUSER_CORE_LSB = 1;
   localparam int AWUSER_RELAXED = 7;
 
-  localparam logic [1:0] BURST_FIXED = 2'b00;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam logic [BURST_TYPE_W-1:0] BURST_FIXED = 2'b00;
+  localparam logic [BURST_TYPE_W-1:0] BURST_INCR = 2'b01;
+  localparam logic [BURST_TYPE_W-1:0] BURST_WRAP = 2'b10;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
