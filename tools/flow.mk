@@ -10,23 +10,27 @@ CHECK_FLOW_TOOLS = for tool in $(FLOW_TOOLS); do \
 	done; \
 	gatesyn --version; laypnr -version; poppy --version; eqcheck --version
 
-# elaboration: no latch, loop, undriven or multiply driven net; $(1) holds parameters
-ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches \
-	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS)) \
-	$(addprefix -G ,$(1)) -f $(RTL_F)
+# elaboration: no latch, loop, undriven or multiply driven net; $(1) holds parameters, and
+# $(2) to $(5) the top, file list, macro models and macro names of a block other than the bridge
+ELAB = gatesyn lint --top $(or $(2),$(TOP)) --rules chip --no-latches \
+	$(addprefix --ours ,$(or $(4),$(MACRO_MODELS))) $(addprefix --blackbox ,$(or $(5),$(MACROS))) \
+	$(addprefix -G ,$(1)) -f $(or $(3),$(RTL_F))
 
-# synthesis and timing; the summary goes to stdout and the reports to $(BUILD)/synth
-SYNTH_OUT = $(BUILD)/synth
-SYNTH = mkdir -p $(SYNTH_OUT) && \
-	gatesyn tools/synth.tcl -top $(TOP) -f $(RTL_F) -sdc $(SDC) -reset $(RESET) \
-	  -out $(SYNTH_OUT) -threads $(NPROC) $(foreach p,$(DONT_USE),-dont_use '$(p)') \
-	  $(addprefix -lib ,$(CELL_LIBS) $(MACRO_LIBS)) > $(SYNTH_OUT)/synth.log 2>&1 \
-	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }; \
-	cat $(SYNTH_OUT)/summary.txt; \
-	grep -h 'FLOW-040' $(SYNTH_OUT)/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /'; \
-	if grep -q 'SDC-002' $(SYNTH_OUT)/synth.log; then \
-	  grep 'SDC-002' $(SYNTH_OUT)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
+# synthesis and timing of a block: $(1) top, $(2) file list, $(3) macro libraries, $(4) output
+# folder; the summary goes to stdout and the reports to the output folder
+SYNTH_BLOCK = mkdir -p $(4) && \
+	gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(SDC) -reset $(RESET) \
+	  -out $(4) -threads $(NPROC) $(foreach p,$(DONT_USE),-dont_use '$(p)') \
+	  $(addprefix -lib ,$(CELL_LIBS) $(3)) > $(4)/synth.log 2>&1 \
+	  || { tail -20 $(4)/synth.log; exit 1; }; \
+	cat $(4)/summary.txt; \
+	grep -h 'FLOW-040' $(4)/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /'; \
+	if grep -q 'SDC-002' $(4)/synth.log; then \
+	  grep 'SDC-002' $(4)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
 	fi
+
+SYNTH_OUT = $(BUILD)/synth
+SYNTH = $(call SYNTH_BLOCK,$(TOP),$(RTL_F),$(MACRO_LIBS),$(SYNTH_OUT))
 
 # synthesis for the gate-level runs, at $(GLS_PARAMS), with the libraries and rules of make
 # synth; the netlist is $(GLS_OUT)/$(TOP).v
