@@ -29,7 +29,8 @@ or end packet) that the line has delivered for the channel. A line is past E whe
 above E.
 
 A cell is 64 bytes of the packet buffer. The buffer has one bank of 512 cells per line, in
-two sub-banks of 256 cells. A packet with P payload bytes takes k = ceil(P / 64) cells.
+two sub-banks of 256 cells. A packet with P payload bytes takes k = ceil(P / 64) cells, none
+when P = 0.
 
 Ports
 =====
@@ -53,7 +54,7 @@ Ports
    * - i_rxa_tvalid
      - in
      - 1
-     - line A beat valid. Line A has no ready: every beat is taken.
+     - line A beat valid. Line A has no ready, and every beat is taken.
    * - i_rxa_tdata
      - in
      - 512
@@ -134,13 +135,15 @@ last are held until then.
 Input contract
 --------------
 
-Each line carries at most 100 Gb/s at the wire, where a frame of F bytes (as presented, FCS
-removed) takes F + 24 bytes of wire time (FCS, preamble and inter-frame gap). At 425 MHz a
-frame therefore takes (F + 24) x 0.034 cycles (0.0340 = 8 x 425 / 100,000). The first beat of
-frame j of a line is presented no earlier than cycle t_0 + sum over i < j of (F_i + 24) x 0.034,
-where t_0 is the first beat of the first frame. A frame is at least 60 bytes (3 cycles of wire
-time for F = 60 is 2.86 cycles) and its beats may be separated by cycles with tvalid low. A
-line that breaks the contract can lose frames at admission, and each such loss is counted.
+Each line carries at most 100 Gb/s at the wire. A frame of F bytes, as presented with the FCS
+removed, takes F + 24 bytes of wire time with its FCS, preamble and inter-frame gap, which is
+(F + 24) x 0.034 cycles at 425 MHz (0.034 = 8 x 425 / 100,000). For any two frames i < j of a
+line, the first beat of frame j is presented at least floor(W) cycles after the first beat of
+frame i, where W is the sum of (F_m + 24) x 0.034 over the frames i <= m < j. Every frame has
+at least 60 bytes, which take (60 + 24) x 0.034 = 2.86 cycles, and a 1,500-byte IPv4 packet
+with a tag, 1,518 bytes, takes 52.4 cycles. The beats of a frame may be separated by cycles
+with tvalid low. A line that breaks the contract can lose frames at admission, and each such
+loss is counted.
 
 Frames
 ======
@@ -298,8 +301,9 @@ Records
 Every record starts with one 64-byte header beat. A data record then carries the packet's
 payload, the P bytes of its message blocks as they arrived, from the next beat on: ceil(P /
 64) beats, every byte valid but on the last, whose o_rec_tkeep has the low (P mod 64) bits set
-(all bits where P is a multiple of 64). Gap and end records are the header beat alone. The
-header beat has o_rec_tkeep all ones, and o_rec_tlast is high on the last beat of a record.
+(all bits where P is a multiple of 64). Gap and end records, and a data record with P = 0,
+are the header beat alone. The header beat has o_rec_tkeep all ones, and o_rec_tlast is high
+on the last beat of a record.
 
 Header fields are little endian, except the session, which is in the order of the frame.
 
@@ -374,7 +378,7 @@ Channel modes
      - Meaning
    * - OFF
      - 0
-     - takes no frames; held packets are being drained
+     - takes no frames. Held packets of the channel are being drained.
    * - ARMED
      - 1
      - enabled with session learning, waiting for the first packet
@@ -383,20 +387,21 @@ Channel modes
      - no gap at E
    * - WAIT
      - 3
-     - exactly one line is past E; the skew window runs
+     - exactly one line is past E, and the skew window runs
    * - RECOVER
      - 4
-     - a retransmission request for the gap at E is outstanding; the timeout runs
+     - a retransmission request for the gap at E is outstanding, and the timeout runs
    * - ENDED
      - 5
-     - the end record has been sent; the channel takes no frames
+     - the end record has been sent, and the channel takes no frames
 
 Setting CH_CTRL.ENABLE of a channel in mode OFF with no held packet arms it. With
 CH_CTRL.LEARN set, the channel goes to ARMED, and its first taken packet (data, heartbeat or
 end) sets the session and E = S, and is then decided as in RUN. Without LEARN the channel goes
 to RUN with the programmed session and E = CH_START. While held packets of a channel turned
 off remain, ENABLE waits and the channel arms once they are freed. Clearing ENABLE puts the
-channel in OFF from any mode and frees every held packet of it (counted as DRAIN).
+channel in OFF from any mode and frees every held packet of it (counted as DRAIN). A channel
+in ENDED is armed again by clearing ENABLE and then setting it.
 
 Decisions
 ---------
@@ -416,21 +421,25 @@ are ready. For a data packet (S, N) from line l of a channel in RUN, WAIT or REC
    * - S <= E < N
      - forwarded as a data record with skip = E - S, and E = N
    * - S > E
-     - held on the list of (channel, l), unless it is a retransmission, which is dropped
-       (DUPLICATE); the gap rules apply
+     - held on the list of (channel, l), and the gap rules apply. A retransmission is
+       dropped instead (DUPLICATE).
 
 Every taken packet of a line raises that line's L for the channel to N, or to S for a
 heartbeat or end packet, unless it is a retransmission. Heartbeat and end packets are never
-held or forwarded (CONTROL). An end packet also stores the session's end at S; once E reaches
-the session's end, by whichever decision moves E there, an end record is sent and the
-channel goes to ENDED. A retransmission with count 0 or 0xFFFF is counted as CONTROL and has
-no other effect.
+held or forwarded (CONTROL). An end packet also stores the session's end, its S. Once E
+reaches the session's end, by whichever decision moves E there, an end record is sent after
+the record that moved E, and the channel goes to ENDED. A retransmission with count 0 or
+0xFFFF is counted as CONTROL and has no other effect. A retransmission that reaches a channel
+in ARMED is dropped (DUPLICATE) and sets neither the session nor E.
 
 A line delivers one channel's packets in order, so a line that is past E can no longer fill
 the gap that starts at E. When E moves while the channel has held packets, a re-examination
 of the channel is made pending. A re-examination frees held list heads that end at or below E
 (DUPLICATE) and forwards a head that covers E, one head per event, until every remaining head
 starts above E. No gap decision is taken for a channel while its re-examination is pending.
+A timer that runs out, or held cells that pass CH_HOLD_LIMIT, in that time are acted on once
+the re-examination has ended. If E moved in the meantime, the window and the retry count
+restart instead.
 
 Gap rules
 ---------
@@ -448,8 +457,8 @@ With no re-examination pending and E below a line's L:
    request is repeated after every RETX_TIMEOUT cycles without an advance of E, up to
    RETX_RETRIES repeats. An advance of E restarts the count.
 #. A gap is reported when the retries are spent, when CH_CTRL.RETX is clear, or when the
-   channel's held cells exceed CH_HOLD_LIMIT. A gap record for [E, G) is sent, E becomes G,
-   and the held packets are re-examined.
+   channel's held cells exceed CH_HOLD_LIMIT, even while the window runs. A gap record for
+   [E, G) is sent, E becomes G, and the held packets are re-examined.
 
 A packet that would be held while its line's hold store is full is dropped (OVF_HOLD) and is
 handled as a loss.
@@ -457,14 +466,79 @@ handled as a loss.
 Bounds
 ------
 
-With records always ready, a gap opened at E (a line past E and E not moving) ends within
-SKEW_WINDOW + (RETX_RETRIES + 1) x RETX_TIMEOUT + 256 cycles, by a data or a gap record at E.
-Where the channel's held cells exceed CH_HOLD_LIMIT the bound is 256 cycles from that packet's
-arrival. The hold store has 128 descriptors and the buffer 512 cells per line, so a channel
-can be held up by a skew of D cycles between its lines while D x r <= 116 packets and their
-cells fit in the bank, where r is the channel's packet rate per cycle. At the input contract
-a line delivers at most one packet each 3.67 cycles (a frame of one 20-byte message), so a
-skew of 425 cycles is within these limits for one channel at full rate.
+With records always ready, a gap opened at E (a line past E, and E not moving) ends by a data
+or a gap record at E within SKEW_WINDOW + R x RETX_TIMEOUT + 256 cycles, where R is
+RETX_RETRIES + 1 when CH_CTRL.RETX is set and 0 when it is clear. The constant 256 allows 192
+cycles for a full record queue ahead of the gap record to leave (8 records of at most 24
+beats, at one beat a cycle) and 64 cycles for the expiry to be picked and decided and for the
+header beat to be formed. Where the channel's held cells exceed CH_HOLD_LIMIT, the bound is
+256 cycles from the arrival of the packet that took them over the limit.
+
+Skew
+----
+
+While one line runs D cycles ahead of the other, a packet lost on the leading line holds
+every later packet of its channel on that line until the other line's copy is decided. D
+counts from the leading copy's last beat to the decision of the filling copy. A channel whose
+packets come every T cycles then holds D / T packets while one more is being received. They
+must fit in the line's 128 hold descriptors, and their cells in the line's bank, where a
+packet of k cells takes ceil(k/2) cells of one sub-bank and floor(k/2) of the other. If n such
+packets fit, a skew of D = (n - 1) x T cycles is tolerated, provided that SKEW_WINDOW is at
+least D and CH_HOLD_LIMIT at least the held cells. The table gives D for one channel that
+fills its line at the input contract with no tag and no IPv4 options, so that
+T = (P + 86) x 0.034, and for a channel at a quarter of that rate. Channels that hold packets
+at the same time share the descriptors and cells of the line.
+
+.. list-table:: Skew tolerated by one channel
+   :header-rows: 1
+   :widths: 28 8 10 10 24 20
+
+   * - Payload P (bytes)
+     - Cells k
+     - T (cycles)
+     - Packets n
+     - Limited by
+     - Skew D (cycles)
+   * - 22 (one 20-byte message)
+     - 1
+     - 3.67
+     - 128
+     - descriptors
+     - 466
+   * - 66 (three 20-byte messages)
+     - 2
+     - 5.17
+     - 128
+     - descriptors
+     - 656
+   * - 256
+     - 4
+     - 11.63
+     - 128
+     - descriptors and cells
+     - 1476
+   * - 640
+     - 10
+     - 24.68
+     - 51
+     - cells
+     - 1234
+   * - 1452 (the largest)
+     - 23
+     - 52.29
+     - 22
+     - cells
+     - 1098
+   * - 22, at a quarter of the line
+     - 1
+     - 14.69
+     - 128
+     - descriptors
+     - 1865
+
+At the line arbitration target's largest skew of 425 cycles, a channel with one 20-byte
+message per packet holds 425 / 3.67 = 116 packets and receives one more. The 11 descriptors
+left cover 40 cycles between the filling copy's last beat and its decision.
 
 Errors and outcomes
 ===================
@@ -536,10 +610,12 @@ hold descriptor. While i_rst_n is low the block takes no APB access (o_pready lo
 record or request (o_rec_tvalid and o_tx_tvalid low). A frame in progress at reset cannot be
 parsed from its middle, and the block cannot tell a frame's first beat from a later one, so
 after reset each line discards every beat up to and including the first beat with tlast, and
-counts one RESYNC when it discards at least one beat. A frame that starts in the first cycle
-after reset is therefore discarded as well. An APB access in the first cycle after reset
-completes with the reset values. A retransmission answer to a request sent before reset
-arrives at a channel that is off and is counted as ERR_CHANNEL.
+counts one RESYNC when it discards at least one beat. The first frame after reset is
+therefore always discarded, also one whose first beat comes in the first cycle after reset,
+and its loss is handled like any other. Beats presented while i_rst_n is low are ignored. An
+APB access in the first cycle after reset completes with the reset values. A retransmission
+answer to a request sent before reset arrives at a channel that is off and is counted as
+ERR_CHANNEL.
 
 Where requests meet
 ===================
@@ -555,32 +631,78 @@ Where requests meet
        Which line's copy is forwarded is free.
    * - A copy ends while the other copy is in the sequencer
      - The early check may pass it. The sequencer drops it as a duplicate.
+   * - Two events of one channel are decided in consecutive cycles
+     - The later event is decided on the state that the earlier one wrote, including a list
+       head that it popped or pushed.
+   * - An arrival and a re-examination of one channel are ready in the same cycle
+     - The order is free. Each is decided against the E that the other left, and the records
+       tile the sequence space either way.
    * - A timer expires in the cycle that a packet filling the gap arrives
      - The order is free. If the arrival is decided first, the gap is filled and the expiry
        has no effect. If the expiry is first, the gap is requested or reported, and the
        packet is then forwarded (E still at or above its S) or dropped as a duplicate. The
        records tile the sequence space either way.
+   * - A timer expires, or the held cells pass CH_HOLD_LIMIT, while a re-examination of the
+       channel is pending
+     - No gap decision is taken until the re-examination has ended. If E moved, the window
+       and the retry count restart. Otherwise the gap decision is taken then.
+   * - The first packets of an ARMED channel that learns its session arrive on both lines
+       together
+     - The packet decided first sets the session and E, and the other is decided against them
+       (ERR_SESSION if its session differs). Which line's packet is first is free.
+   * - An end packet arrives while a gap below its S is open
+     - The end is stored. The end record follows the record that moves E to the end, which
+       may be a data record from a line or a retransmission, a re-examined head or a gap
+       record.
+   * - Both lines deliver the end packet
+     - Each is counted as CONTROL. The end stored is the S of the first one decided.
    * - A retransmission arrives after its gap was reported
      - N <= E, so it is dropped as a duplicate.
+   * - A retransmission and a line's copy fill the same gap
+     - The first decided is forwarded and the other is a duplicate.
+   * - A retransmission covers only the start of the gap
+     - It is forwarded with skip = E - S, and E becomes its N. The timeout and the retry
+       count restart, and the rest of the gap stays open.
    * - A channel is turned off with packets held
      - The held packets are freed and counted as DRAIN. Arrivals decided after the change
        are counted as DRAIN. Frames that reach the parser after it see ERR_CHANNEL.
    * - A channel is armed while held packets of it remain
      - It arms once the last held packet is freed.
+   * - A channel makes a request while its previous request still waits for i_tx_tready
+     - The new request replaces the waiting one, so at most one request per channel waits.
+   * - A waiting request's gap is filled, or its channel is turned off, before it is sent
+     - The request is still sent. Its answers are dropped as duplicates, or as ERR_CHANNEL
+       once the channel is off.
+   * - Several channels have requests waiting
+     - One request frame at a time, in round robin over the channels.
    * - The hold store is full
-     - The packet that would be held is dropped (OVF_HOLD), and its loss is handled as a gap.
+     - The packet that would be held is dropped (OVF_HOLD), whichever channels hold the
+       descriptors, and its loss is handled as a gap.
    * - A sub-bank has too few cells
      - The frame is not admitted (OVF_CELLS), even where the other sub-bank has cells.
+   * - A frame is admitted in the cycle that cells are freed or returned
+     - Admission counts the cells free at the end of the previous cycle, so a frame can be
+       refused (OVF_CELLS) in the cycle before the cells it needs come back.
+   * - A cell is written and a record reads the same sub-bank in one cycle
+     - The write goes first and the read waits. A record never carries a cell before its
+       write.
    * - An APB write to a channel's settings in the cycle a frame of it is matched
      - The frame sees the old or the new setting, which one is free.
+   * - The receive pipeline and the sequencer count on one line counter in one cycle
+     - Both are counted.
+   * - CNT_CLR is written within two cycles of a counter event
+     - Whether the event is counted after the clear is free.
+   * - An interrupt event and a write of 1 to the same IRQ_STATUS bit in one cycle
+     - The bit stays set.
 
 Registers
 =========
 
-The registers are on an APB slave with a 12-bit byte address and 32-bit data, in the form of
-the bridge's. o_pready is high in every cycle outside reset, so every access completes in its
-first access cycle. An access to an unmapped address, or a write to a read-only register,
-completes with o_pslverr and has no effect. i_pstrb and i_pprot are ignored.
+The registers are on an APB slave with a 12-bit byte address and 32-bit data. o_pready is
+high in every cycle outside reset, so every access completes in its first access cycle. An
+access to an unmapped address, or a write to a read-only register, completes with o_pslverr
+and has no effect. A read of an unmapped address returns 0. i_pstrb and i_pprot are ignored,
+so a write changes the whole register. Reserved bits read 0 and ignore writes.
 
 MAC addresses, IPv4 addresses and sessions are held with the first byte of the frame in the
 most significant bits.
@@ -600,7 +722,7 @@ most significant bits.
    * - 0x004
      - PARAM
      - RO
-     - [7:0] NUM_CH (32), [23:8] cells per bank (512)
+     - [7:0] NUM_CH (32), [23:8] cells per bank (512). Reads 0x00020020.
    * - 0x008
      - CTRL
      - RW
@@ -614,7 +736,8 @@ most significant bits.
    * - 0x010
      - IRQ_ENABLE
      - RW
-     - bits as IRQ_STATUS; o_irq is the OR of IRQ_STATUS and IRQ_ENABLE
+     - bits as IRQ_STATUS. o_irq is high while a bit is set in both IRQ_STATUS and
+       IRQ_ENABLE.
    * - 0x014
      - OWN_MAC_LO
      - RW
@@ -673,7 +796,11 @@ most significant bits.
      - 
      - the channel table, below
 
-Every register resets to 0.
+ID and PARAM hold fixed values. FREE_CELLS and HOLD_FREE show live counts, which read
+0x02000200 and 0x00800080 after reset. Every other register resets to 0. Counters k run from 0
+to 39 and channels c from 0 to 31. IRQ_STATUS bits are set by their events and cleared by
+writing 1, and a bit whose event and clear fall in one cycle stays set. o_irq is a register
+that follows IRQ_STATUS and IRQ_ENABLE one cycle later.
 
 .. list-table:: Channel table, offsets from 0x800 + 64c
    :header-rows: 1
@@ -707,7 +834,8 @@ Every register resets to 0.
    * - 0x14
      - CH_HOLD_LIMIT
      - RW
-     - [10:0] held cells above which a gap is reported
+     - [10:0] held cells above which a gap is reported. At 0, the reset value, a gap is
+       reported as soon as a cell is held.
    * - 0x18
      - CH_SESSION0
      - RW
@@ -750,9 +878,10 @@ Counters
 
 Counters are 64 bits wide and count from reset or the last CNT_CLR. A read of CNT_LO(k)
 returns bits [31:0] of counter k and copies bits [63:32] into a held word shared by all
-counters. A read of any CNT_HI returns the held word. A counter includes an event from the
-second cycle after the event's cycle. Counters 0 to 15 are line A's and 16 to 31 line B's, in
-this order:
+counters. A read of any CNT_HI returns the held word, so software reads CNT_LO(k) and then
+CNT_HI(k) with no other CNT_LO read between. A counter includes an event from the second
+cycle after the event's cycle, so counts are exact once the block has been idle for two
+cycles. Counters 0 to 15 are line A's and 16 to 31 line B's, in this order:
 
 .. list-table:: Line counters, k = 16 x line + i
    :header-rows: 1
@@ -763,7 +892,8 @@ this order:
      - Counts
    * - 0
      - FRAMES
-     - frames ended after the line was in sync. FRAMES is the sum of counters 1 to 13.
+     - frames ended after the line was in sync. Once the block is idle and holds no packet,
+       FRAMES is the sum of counters 1 to 13.
    * - 1
      - RECORD
      - frames forwarded as data records

@@ -1,0 +1,166 @@
+=====================================
+Benitoite feed handler design review
+=====================================
+
+The feed handler's architecture was checked against the requirements by working concrete
+cases through it (events that meet on one channel, full queues and buffers, losses on both
+lines, records stalled) and by recomputing its budgets. Rows FR1 to FR7 are faults shown with
+a failing case. Rows FN1 to FN4 are smaller points taken into the architecture from the same
+check, each given here with the case it guards against. Every fix is part of the design and of
+the Benitoite feed handler interface.
+
+The covering tests are named here and run with the verification work, so the last column
+says what is planned, not what has passed. The protocol and pipeline models are run by
+``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 9 33 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - FR1
+     - Records are stalled for 10,000 cycles while both lines send one-message frames. The
+       record queue fills and stops the sequencer, and each line's arrival FIFO is full after
+       8 more frames. The next frame is written into cells, but its arrival event has no
+       room, so its cells are never freed and it is never counted. With records ready half the
+       time the same state is reached more slowly.
+     - serious
+     - An arrival slot is reserved at admission together with the cells, heartbeats
+       included. A frame that cannot get one is not admitted, is counted as OVF_CELLS and is
+       handled as a loss.
+     - t_rec_stall, t_backpressure
+   * - FR2
+     - Channel 1 is held behind a gap on line A while channel 2 flows on the same line in
+       frames of three cells. Once channel 1's held cells fill sub-bank 0, sub-bank 1 still
+       has 128 free cells, and a count kept per bank admits the next frame of channel 2. Its
+       second cell needs sub-bank 0, so the frame is cut or a held cell is overwritten.
+     - serious
+     - Free cells are counted per sub-bank. A packet starts on the sub-bank with more free
+       cells and is admitted only if ceil(k/2) cells can be reserved there and floor(k/2) in
+       the other.
+     - t_subbank_full, the buffer unit testbench (unit/feed_buf)
+   * - FR3
+     - Retransmission is off and E = 100. Line A holds [101,102) and [102,103). Line B
+       forwards [100,101) and [101,102), so E = 102, while the channel's re-examination waits
+       behind other events. B then holds [103,104). Both lines are past E, and G taken from
+       A's stale head is 101, so a gap [102,101) is reported, E goes back to 101 and message
+       101 is delivered twice.
+     - serious
+     - No gap decision (definite gap, hold limit, expiry) is taken while a re-examination of
+       the channel is pending. The re-examination first drops heads that end at or below E
+       and forwards a head that covers E. An assertion checks G > E at every gap decision.
+     - t_fr3, the sequencer unit testbench (unit/feed_seq), make model
+   * - FR4
+     - The line arbitration test loses 0.1% of packets on each line independently, so a
+       packet is lost on both lines with probability 1e-6 and about 18% of runs of 200,000
+       packets need a gap record, which that target forbids. Losses drawn that way would
+       almost never exercise the retransmission target.
+     - serious
+     - The line arbitration test draws no loss common to both lines. The retransmission test
+       draws 0.05% of packets lost on both lines explicitly, and 0.1% more on one line.
+     - t_line_rate, t_retx
+   * - FR5
+     - A heartbeat with S above E is taken and raises L, but it ends in neither a record nor
+       a drop, so the rule that every frame has exactly one outcome fails for it.
+     - minor
+     - Heartbeat and end packets that are taken end as CONTROL, an outcome with its own
+       counter.
+     - t_heartbeat_gap, and the end-of-test accounting of every test (FRAMES equals the sum
+       of the outcome counters)
+   * - FR6
+     - A channel ends at E = 5,000,000 and is armed again with E = 1. The lines' early
+       duplicate check still compares against the old E and drops the new session's frames.
+     - minor
+     - After arming, the early check is off for the channel until its new E is visible to
+       both lines.
+     - t_off_rearm
+   * - FR7
+     - While records are stalled for 10,000 cycles no gap record can leave, so every gap open
+       in that time outlives the gap bound.
+     - minor
+     - The gap bound, and the proof that checks it, assume records always ready.
+     - t_bounded_loss
+   * - FN1
+     - A channel is turned off with packets on its lists and armed again with a new start. If
+       the lists were kept, the new session would find the old packets at their heads, and
+       their cells would not be freed while the channel runs.
+     - serious
+     - Turning a channel off frees its held packets (DRAIN). Setting ENABLE arms it only once
+       both lists are empty.
+     - t_off_rearm
+   * - FN2
+     - An end packet is taken while a gap below its S is open. If only the end packet's own
+       decision could send the end record, the channel would never end when a later forward,
+       re-examination or gap record moves E to the end.
+     - minor
+     - The end record is sent by whichever decision moves E to the stored end.
+     - t_end_session
+   * - FN3
+     - Line B runs 400 cycles behind line A with a skew window of 425 cycles. A loses 100 and
+       then 130. B's copy of 100 fills the first gap 400 cycles after the window started and
+       E runs to 130, but that window ends 25 cycles later, before B's copy of 130 arrives,
+       so a needless request or gap record is made.
+     - minor
+     - The window restarts at every advance of E.
+     - t_timer_fill
+   * - FN4
+     - A re-examination pops a list head and forwards it. An event of the same channel in the
+       next cycle read the hold store before the pop, so it still sees that head and
+       forwards it again or takes G from it.
+     - serious
+     - The bypass of the previous cycle's write covers both list heads, including a head just
+       popped or pushed.
+     - make model (the sequencer pipeline model)
+
+Budgets
+=======
+
+The budgets were recomputed from the interface's input contract, under which a frame of F
+bytes takes (F + 24) x 0.034 cycles. A frame with no tag and no IPv4 options has
+F = P + 62, for P payload bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Budget
+     - Figure
+     - Arithmetic
+   * - cycles per frame
+     - 2.86 to 52.4
+     - (60 + 24) x 0.034 = 2.86 for the shortest frame, and (1500 + 14 + 4 + 24) x 0.034 =
+       52.4 for a 1,500-byte IPv4 packet with a tag. The figure of 45 cycles given for the
+       plan was too low.
+   * - one-message frame
+     - 3.67 cycles
+     - (14 + 20 + 8 + 20 + 2 + 20 + 24) x 0.034 = 108 x 0.034 = 3.67
+   * - arrivals
+     - 0.68 a cycle
+     - the shortest frame that can be admitted has 62 bytes, so 2 / ((62 + 24) x 0.034) =
+       2 / 2.92 = 0.68 from both lines
+   * - record beats
+     - 0.58 a cycle
+     - only one copy of a packet makes a record, and with messages of 20 to 60 bytes the
+       worst payload is P = 65, so (1 + 2) / ((65 + 86) x 0.034) = 3 / 5.13 = 0.58. For any
+       frame at the input contract the worst is P = 1, with 2 / 2.96 = 0.68.
+   * - bank port load
+     - 0.46 of a sub-bank's cycles
+     - a line writes at most 23 / ((1409 + 86) x 0.034) = 0.45 cells a cycle, half into each
+       sub-bank, and the same cells are read once, so 0.23 + 0.23 = 0.46. At peak, writes
+       and a packet read each take one cycle in two.
+   * - decision loop
+     - 1.9 ns of 2.353
+     - 0.1 clock to output + 0.2 bypass select + 1.25 64-bit compare + 0.25 decision and
+       E select + 0.1 setup = 1.9 ns
+   * - hold descriptors
+     - 116 of 128
+     - 425 / 3.67 = 116 one-cell packets of one channel held over a skew of 425 cycles, in
+       116 of 512 cells
+   * - gap bound constant
+     - 256 cycles
+     - 8 records x 24 beats = 192 cycles for a full record queue ahead of the gap record,
+       + 64 cycles for the expiry's pick and decision and the header beat = 256
