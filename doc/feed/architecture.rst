@@ -187,30 +187,32 @@ Receive pipeline
 Framing
 -------
 
-After reset each line discards beats up to and including the first beat with tlast and
-pulses RESYNC if it discarded any. From then on the beat after a tlast starts a frame, and
-the first two beats of each frame go to the parser.
+After reset each line discards beats up to and including the first beat with tlast and pulses
+RESYNC once, at that tlast. From then on the beat after a tlast starts a frame, and the first
+two beats of each frame go to the parser.
 
 Header parse
 ------------
 
-The headers of a taken frame end at byte 14 + 4 + 60 + 8 + 20 = 106 at most, so they are
-always within beats 0 and 1. Every field is taken from a fixed set of byte positions selected
-by the tag and the IHL. The IPv4 header checksum is summed from each beat's share of the
-4 x IHL header bytes and checked once beat 1 has been seen, or at tlast for a frame of one
-beat. The number of stages from beat 1 to the admission decision is left to bnt_feed_rx's
-design. The checks of the interface's frame outcome table are made in parallel and reduced
-in that table's order. Classes that can only be seen at the end of the frame (tuser, a frame
-shorter than H + T) are added at tlast.
+The headers of a taken frame end at byte 14 + 4 + 60 + 8 + 20 = 106 at most, so they are always
+within beats 0 and 1. Every field is taken from a fixed set of byte positions selected by the
+tag and the IHL, and bytes past the end of the frame are taken as zero. The IPv4 header checksum
+is summed from each beat's share of the 4 x IHL header bytes and checked once beat 1 has been
+seen, or at tlast for a frame of one beat. The number of stages from beat 1 to the admission
+decision is left to bnt_feed_rx's design. The checks of the interface's frame outcome table are
+made in parallel and reduced in that table's order. Classes that can only be seen at the end of
+the frame (tuser, a frame shorter than H + T) are added at tlast.
 
 Channel match and session
 -------------------------
 
-The destination address and port are compared with every channel's group address and port,
-and for a retransmission the destination with OWN_IP and OWN_PORT and the source with every
-channel's server address and port. The 32 compares run in parallel, channels whose view
-does not accept frames are masked, and the lowest match wins. The frame's session is then
-compared with the view's session unless learn_any is set.
+The destination address and port are compared with every channel's group address and port, and
+for a retransmission the destination with OWN_IP and OWN_PORT and the source with every
+channel's server address and port. The 32 compares run in parallel, channels whose view does not
+accept frames are masked, and the lowest channel that matches either way wins. The frame is
+marked as a retransmission, and RETX is pulsed, only when that channel matched by its server
+address and port alone. The frame's session is then compared with the view's session unless
+learn_any is set.
 
 Early duplicate drop
 --------------------
@@ -224,13 +226,13 @@ channel and sets it again only once the new E is in the view that both lines rea
 Admission
 ---------
 
-Admission is decided once per frame at header time. The payload's cell count is
-k = ceil(P / 64) with P = T - 4 x IHL - 28, found by an add and a shift. The start
-sub-bank is the one with more available cells. The frame is admitted only if ceil(k/2) cells
-can be reserved in the start sub-bank, floor(k/2) in the other, and one slot in the line's
-arrival FIFO, counting the entries and the slots already reserved. Heartbeat and end packets
-take a slot and no cells. A frame that is not admitted is discarded to its tlast and counted
-as OVF_CELLS, unless a row above it in the outcome table applies at its end. bnt_feed_rx
+Admission is decided once per frame at header time. The payload's cell count is k = ceil(P / 64)
+with P = T - 4 x IHL - 28, found by an add and a shift. The start sub-bank is the one with more
+available cells, and sub-bank 0 on a tie. The frame is admitted only if ceil(k/2) cells can be
+reserved in the start sub-bank, floor(k/2) in the other, and one slot in the line's arrival
+FIFO, counting the entries and the slots already reserved. Heartbeat and end packets take a slot
+and reserve and write no cells. A frame that is not admitted is discarded to its tlast and
+counted as OVF_CELLS, unless a row above it in the outcome table applies at its end. bnt_feed_rx
 reserves only when both sub-banks have room, and bnt_feed_buf asserts that it does.
 
 The slot is reserved at admission because a frame whose cells are written must always be
@@ -350,12 +352,13 @@ Events
 ------
 
 An event comes from one of four sources: an arrival from line A, an arrival from line B, a
-re-examination, and a timer expiry. A re-examination is due for a channel whose E moved while
-it held packets, and an expiry for a channel whose timer ran out. Each of these two sources
-keeps a flag per channel and offers one channel at a time. A round robin among the
-ready sources picks one event a cycle. An event is picked only while the record queue and both
-free queues can take its pushes, so the pushes of a decision always fit. A full record queue
-stalls the sequencer, and nothing else does.
+re-examination, and a timer expiry. A re-examination is due for a channel whose E moved while it
+held packets, and an expiry for a channel whose timer ran out. Each of these two sources keeps a
+flag per channel (pending and expired) and offers one channel at a time, picked from the
+registered flags, which are a cycle old. A round robin among the ready sources picks one event a
+cycle. An event is picked only while the record queue and both free queues can take its pushes,
+so the pushes of a decision always fit. A full record queue stalls the sequencer, and nothing
+else does.
 
 Pipeline
 --------
@@ -374,13 +377,13 @@ How these steps are spread over stages is left to bnt_feed_seq's design. The dec
 step takes one cycle, so the loop from a channel's state back to the next decision on it
 closes in one cycle, and one channel can take an event in every cycle.
 
-An event of the same channel in the next cycle has read the hold store and the registers
-before the previous event's write is visible in them. The bypass replaces what it read with
-what the previous event wrote: mode, E, L_A, L_B, the timer, the retry count, the held cells,
-the pending flag and both list heads, including a head that was just popped, whose successor
-becomes the head, and a packet just pushed onto an empty list. Because the hold store's read
-takes a cycle, the descriptor of the head that follows a popped one must reach the next event
-as well. The way it does is left to bnt_feed_seq's design.
+An event of the same channel in the next cycle has read the hold store and the registers before
+the previous event's write is visible in them. The bypass replaces what it read with what the
+previous event wrote: the whole channel state and the head and tail pointers of both lists,
+including a head that was just popped, whose successor becomes the head, and a packet just
+pushed onto an empty list. Because the hold store's read takes a cycle, the descriptor of the
+head that follows a popped one must reach the next event as well. The way it does is left to
+bnt_feed_seq's design.
 
 The loop through E holds comparisons and selects, not adders. S and N come with the arrival,
 and the held heads carry their own. S <= E, E < N, N <= E, L > E for each line and the head
@@ -415,38 +418,42 @@ counters RETX_TIMEOUT and SEQ_STALL.
      - a request for min(G - E, RETX_MAX_COUNT) messages from E
    * - gap reported
      - a gap record for [E, G)
-   * - decision that moves E to a stored end
-     - an end record, which follows the data or gap record that moved E
+   * - decision that moves E to a stored end, or an end packet with S = E
+     - an end record, which follows the data or gap record that moved E, if any
 
 Re-examination
 --------------
 
 When a decision moves E while the channel holds packets, its pending flag is set. A
-re-examination looks at the heads of both lists. It frees a head that ends at or below E
-(DUPLICATE) or forwards a head that covers E, one head per event, and clears the flag once
-every remaining head starts above E. No gap decision (definite gap, hold limit, expiry) is
-taken while the flag is set, so a gap is never decided on a head that a re-examination would
-have dropped or forwarded. Every gap decision has G > E, and an assertion checks it.
+re-examination takes line A's head if it starts at or below E, and otherwise line B's. It frees
+the head (DUPLICATE) or forwards it, and the flag stays set. The re-examination that finds no
+head starting at or below E clears the flag and applies the gap rules in the same event. A
+re-examination picked after the previous event cleared the flag does nothing. No gap decision
+(definite gap, hold limit, expiry) is taken while the flag is set, so a gap is never decided on
+a head that a re-examination would have dropped or forwarded. Every gap decision has G > E, and
+an assertion checks it.
 
 Timers
 ------
 
-Each channel has one timer. It counts the skew window in WAIT and the retransmission timeout
-in RECOVER, and it restarts at every advance of E. When it runs out, the channel's expiry
-flag is set, and the expiry event takes the gap decision once no re-examination is pending.
-A request is repeated on every timeout up to RETX_RETRIES times, and the gap is reported on
-the timeout after the last one. The retry count restarts at every advance of E.
+Each channel has one timer. It counts the skew window in WAIT and the retransmission timeout in
+RECOVER. When it runs out, the channel's expiry flag is set. The decide step reads the flag
+afresh, and an expiry that finds the pending flag set does nothing and leaves its flag set, so
+the gap decision is taken once the re-examination has ended. A decision that moves E restarts
+the timer and the retry count and clears the expiry flag. The flag is also cleared when the
+channel goes to RUN, when a first request starts the timeout, and when the expiry is taken. An
+expiry that finds its flag cleared does nothing.
 
 Channel view and arming
 -----------------------
 
-Setting ENABLE arms a channel that is OFF with both lists empty. With LEARN the channel goes
-to ARMED and its first taken packet sets the session and E. Without it, the channel goes to
-RUN with the programmed session and E = CH_START. Clearing ENABLE puts the channel in OFF and
-starts its drain, which frees every held packet through the free queues, counts each as
-DRAIN, and pulses drained after the last. ENABLE set during a drain takes effect once the
-drain has ended. The view gives each line accept, learn_any, dup_check, the session and E of
-every channel from registers.
+Setting ENABLE arms a channel that is OFF with both lists empty. With LEARN the channel goes to
+ARMED and its first taken packet sets the session and E. Without it, the channel goes to RUN
+with the programmed session and E = CH_START. L_A and L_B are set to the new E. Clearing ENABLE
+puts the channel in OFF, clears pending, retries and end_seen, and starts its drain, which frees
+every held packet through the free queues, counts each as DRAIN, and pulses drained after the
+last. ENABLE set during a drain takes effect once the drain has ended. The view gives each line
+accept, learn_any, dup_check, the session and E of every channel from registers.
 
 Hold store
 ==========
@@ -467,14 +474,14 @@ loss is handled as a gap.
 Output unit
 ===========
 
-bnt_feed_out keeps the record queue (REC_DEPTH records) and sends its head. It forms the
-header beat from the record's fields at the offsets of the interface's record header. For a
-data record with payload, it presents the packet to the buffer's reader and passes the cells
-on as the record's beats, with o_rec_tkeep covering P mod 64 bytes on the last and o_rec_tlast
-there. Gap and end records, and a data record with no payload, are the header beat alone. It
-pulses REC_DATA, REC_GAP or REC_END at the header beat's handshake, MSG_LOST with the gap's
-lost count with REC_GAP, and REC_STALL in every cycle with o_rec_tvalid high and i_rec_tready
-low.
+bnt_feed_out keeps the record queue (REC_DEPTH records) and sends its head. It forms the header
+beat from the record's fields at the offsets of the interface's record header. For a data record
+with payload, it presents the packet to the buffer's reader and passes the cells on as the
+record's beats, with o_rec_tkeep covering P mod 64 bytes on the last and o_rec_tlast there. Gap
+and end records, and a data record with no payload, are the header beat alone. Every header
+field that the record's type does not carry is 0. It pulses REC_DATA, REC_GAP or REC_END at the
+header beat's handshake, MSG_LOST with the gap's lost count with REC_GAP, and REC_STALL in every
+cycle with o_rec_tvalid high and i_rec_tready low.
 
 An in-order packet's header beat must leave within 8 cycles of its last input beat when the
 block is otherwise idle. The path is the arrival push, the arrival FIFO, the sequencer
@@ -484,11 +491,11 @@ designs.
 Request unit
 ============
 
-bnt_feed_req keeps one pending request per channel, and a newer request of a channel replaces
-the waiting one. A round robin over the channels with a pending request picks the next one.
-The request frame is one beat, built from the global settings, the channel's server address
-and port and the request. Its IPv4 header checksum is formed from the fixed header words,
-OWN_IP and CH_SERVER_IP. o_tx holds the beat while i_tx_tready is low, and the
+bnt_feed_req keeps one pending request per channel behind the frame on o_tx, and a newer request
+of a channel replaces the pending one. A round robin over the channels with a pending request
+picks the next one. The request frame is one beat, built from the global settings, the channel's
+server address and port and the request. Its IPv4 header checksum is formed from the fixed
+header words, OWN_IP and CH_SERVER_IP. o_tx holds the beat while i_tx_tready is low, and the
 sent pulse at the handshake counts REQUESTS.
 
 Registers

@@ -28,9 +28,9 @@ line keeps, per channel, its furthest end L (L_A and L_B), the largest N (or S f
 or end packet) that the line has delivered for the channel. A line is past E when its L is
 above E.
 
-A cell is 64 bytes of the packet buffer. The buffer has one bank of 512 cells per line, in
-two sub-banks of 256 cells. A packet with P payload bytes takes k = ceil(P / 64) cells, none
-when P = 0.
+A cell is 64 bytes of the packet buffer. The buffer has one bank of 512 cells per line, in two
+sub-banks of 256 cells. A data packet with P payload bytes takes k = ceil(P / 64) cells, none
+when P = 0. Heartbeat and end packets take no cells.
 
 Ports
 =====
@@ -211,11 +211,12 @@ Channel match
 -------------
 
 A feed packet belongs to channel c when its destination address is CH_GROUP_IP(c) and its
-destination port is CH_GROUP_PORT(c). A retransmission belongs to channel c when its
-destination address and port are OWN_IP and OWN_PORT, and its source address and port are
-CH_SERVER_IP(c) and CH_SERVER_PORT(c). Only channels whose mode takes frames (armed, run,
-wait or recover) match. Where two channels match, the lowest numbered one is taken. A
-retransmission can arrive on either line.
+destination port is CH_GROUP_PORT(c). A retransmission belongs to channel c when its destination
+address and port are OWN_IP and OWN_PORT, and its source address and port are CH_SERVER_IP(c)
+and CH_SERVER_PORT(c). Only channels whose mode takes frames (armed, run, wait or recover)
+match. Where several channels match, as a feed or as a retransmission, the lowest numbered one
+is taken, and the frame is a retransmission only when that channel matched by its server address
+and port alone. A retransmission can arrive on either line.
 
 A frame of a matched channel must carry the channel's session: the programmed one, or the
 learned one once it has been learned. A channel that learns its session takes any session
@@ -395,13 +396,14 @@ Channel modes
      - 5
      - the end record has been sent, and the channel takes no frames
 
-Setting CH_CTRL.ENABLE of a channel in mode OFF with no held packet arms it. With
-CH_CTRL.LEARN set, the channel goes to ARMED, and its first taken packet (data, heartbeat or
-end) sets the session and E = S, and is then decided as in RUN. Without LEARN the channel goes
-to RUN with the programmed session and E = CH_START. While held packets of a channel turned
-off remain, ENABLE waits and the channel arms once they are freed. Clearing ENABLE puts the
-channel in OFF from any mode and frees every held packet of it (counted as DRAIN). A channel
-in ENDED is armed again by clearing ENABLE and then setting it.
+Setting CH_CTRL.ENABLE of a channel in mode OFF with no held packet arms it. With CH_CTRL.LEARN
+set, the channel goes to ARMED, and its first taken packet (data, heartbeat or end) sets the
+session and E = S, and is then decided as in RUN. Without LEARN the channel goes to RUN with the
+programmed session and E = CH_START. L_A and L_B start at the new E. While held packets of a
+channel turned off remain, ENABLE waits and the channel arms once they are freed. Clearing
+ENABLE puts the channel in OFF from any mode, frees every held packet of it (counted as DRAIN),
+and clears its pending re-examination, its retry count and its stored session end. A channel in
+ENDED is armed again by clearing ENABLE and then setting it.
 
 Decisions
 ---------
@@ -421,47 +423,62 @@ are ready. For a data packet (S, N) from line l of a channel in RUN, WAIT or REC
    * - S <= E < N
      - forwarded as a data record with skip = E - S, and E = N
    * - S > E
-     - held on the list of (channel, l), and the gap rules apply. A retransmission is
-       dropped instead (DUPLICATE).
+     - held at the tail of the list of (channel, l), and the gap rules apply. A
+       retransmission is dropped instead (DUPLICATE).
 
-Every taken packet of a line raises that line's L for the channel to N, or to S for a
-heartbeat or end packet, unless it is a retransmission. Heartbeat and end packets are never
-held or forwarded (CONTROL). An end packet also stores the session's end, its S. Once E
-reaches the session's end, by whichever decision moves E there, an end record is sent after
-the record that moved E, and the channel goes to ENDED. A retransmission with count 0 or
-0xFFFF is counted as CONTROL and has no other effect. A retransmission that reaches a channel
-in ARMED is dropped (DUPLICATE) and sets neither the session nor E.
+Every taken packet of a line raises that line's L for the channel to N, or to S for a heartbeat
+or end packet. A retransmission is decided by the same table in RUN, WAIT and RECOVER, but it
+never raises L and is never held. Heartbeat and end packets are never held or forwarded
+(CONTROL). An end packet also stores the session's end, its S. Once E reaches the session's end,
+by whichever decision moves E there, an end record is sent after the record that moved E, and
+the channel goes to ENDED. An end packet decided when E already equals its S sends the end
+record at once. A retransmission with count 0 or 0xFFFF is counted as CONTROL and has no other
+effect. A retransmission that reaches a channel in ARMED is dropped (DUPLICATE) and sets neither
+the session nor E.
 
-A line delivers one channel's packets in order, so a line that is past E can no longer fill
-the gap that starts at E. When E moves while the channel has held packets, a re-examination
-of the channel is made pending. A re-examination frees held list heads that end at or below E
-(DUPLICATE) and forwards a head that covers E, one head per event, until every remaining head
-starts above E. No gap decision is taken for a channel while its re-examination is pending.
-A timer that runs out, or held cells that pass CH_HOLD_LIMIT, in that time are acted on once
-the re-examination has ended. If E moved in the meantime, the window and the retry count
-restart instead.
+A line delivers one channel's packets in order, so each list is in sequence order and a line
+that is past E can no longer fill the gap that starts at E. When E moves while the channel has
+held packets, a re-examination of the channel is made pending. A re-examination handles one list
+head per event, line A's head when it starts at or below E and line B's otherwise. It frees a
+head that ends at or below E (DUPLICATE) or forwards a head that covers E, and the
+re-examination stays pending. The re-examination that finds every remaining head starting above
+E ends it and applies the gap rules in the same event. Re-examinations go on in ENDED, where
+they free every packet still held (DUPLICATE). No gap decision is taken for a channel while its
+re-examination is pending.
 
 Gap rules
 ---------
 
-With no re-examination pending and E below a line's L:
+A channel in RUN, WAIT or RECOVER with no re-examination pending has a gap at E while a line is
+past E, and is in RUN while no line is. The gap's end G is the smallest first sequence number
+that a line past E can still offer: the S of the line's held head, or the line's L where the
+line holds nothing for the channel. A line not past E offers nothing. G is worked out afresh at
+every gap decision (the first request, every repeat and the report), and G > E at each. An event
+takes at most one gap decision, and the first of these rules that applies decides:
 
+#. When the channel's held cells exceed CH_HOLD_LIMIT, the gap is reported, in RUN, WAIT or
+   RECOVER and whether CH_CTRL.RETX is set or not.
+#. In RECOVER the request stays outstanding. An advance of E that leaves a line past E keeps
+   the channel in RECOVER with the retry count at 0, and the rest of the gap is asked for at
+   the next timeout.
 #. When exactly one line is past E, the channel is in WAIT and waits for the other line for
-   SKEW_WINDOW cycles. The window restarts at every advance of E.
-#. When both lines are past E, or the window ends, the gap is definite. Its end G is the
-   smallest first sequence number that either line past E can still offer: the S of the
-   line's held head, or the line's L where the line holds nothing for the channel. G > E at
-   every gap decision.
-#. A definite gap is requested from the server when CH_CTRL.RETX is set. The request asks
-   for min(G - E, RETX_MAX_COUNT) messages from E, the channel goes to RECOVER, and the
-   request is repeated after every RETX_TIMEOUT cycles without an advance of E, up to
-   RETX_RETRIES repeats. An advance of E restarts the count.
-#. A gap is reported when the retries are spent, when CH_CTRL.RETX is clear, or when the
-   channel's held cells exceed CH_HOLD_LIMIT, even while the window runs. A gap record for
-   [E, G) is sent, E becomes G, and the held packets are re-examined.
+   SKEW_WINDOW cycles.
+#. When both lines are past E, or the window ends, the gap is definite. With CH_CTRL.RETX
+   set, a request for min(G - E, RETX_MAX_COUNT) messages from E is sent and the channel
+   goes to RECOVER. With RETX clear the gap is reported.
 
-A packet that would be held while its line's hold store is full is dropped (OVF_HOLD) and is
-handled as a loss.
+In RECOVER the request is repeated after every RETX_TIMEOUT cycles without an advance of E, up
+to RETX_RETRIES repeats, and the gap is reported at the timeout after the last. A report sends a
+gap record for [E, G), and E becomes G. The channel then goes to WAIT when a line is still past
+E and to RUN otherwise, also from RECOVER, and a re-examination is made pending if packets are
+held.
+
+The skew window, the retransmission timeout and the retry count restart at every decision that
+moves E: a data record from a line or a retransmission, a forwarded held head, or a gap record.
+A hold or a heartbeat restarts none of them.
+
+A packet that would be held while its line's hold store is full is dropped (OVF_HOLD). It still
+raises its line's L, so its loss is handled as a gap.
 
 Bounds
 ------
@@ -545,7 +562,9 @@ Errors and outcomes
 
 Every frame that ends after the line is in sync ends in exactly one outcome, counted by the
 counter of the line named in the table. A frame with several faults takes the first row that
-applies.
+applies. Bytes past the end of a frame read as zero for every check, so a frame cut inside its
+headers takes the first row that its bytes meet with those zeros, and a frame cut after its
+headers is ERR_LENGTH.
 
 .. list-table:: Frame outcomes
    :header-rows: 1
@@ -576,8 +595,9 @@ applies.
    * - session differs from the channel's
      - ERR_SESSION
      - dropped
-   * - data packet with N <= E, found at the header or by the sequencer, or a
-       retransmission outside the gap
+   * - data packet with N <= E, found at the header or by the sequencer, a retransmission
+       outside the gap, a held packet freed by a re-examination, or a data packet decided
+       after its channel ended
      - DUPLICATE
      - dropped
    * - no cells or no arrival slot for the frame
@@ -590,7 +610,7 @@ applies.
        channel off
      - DRAIN
      - dropped
-   * - heartbeat or end packet taken
+   * - heartbeat or end packet taken, also one decided after its channel ended
      - CONTROL
      - L raised, session end stored
    * - data packet forwarded
@@ -605,17 +625,17 @@ visible to both lines.
 Reset
 =====
 
-Reset clears every register and counter, turns every channel off, and frees every cell and
-hold descriptor. While i_rst_n is low the block takes no APB access (o_pready low) and sends no
-record or request (o_rec_tvalid and o_tx_tvalid low). A frame in progress at reset cannot be
-parsed from its middle, and the block cannot tell a frame's first beat from a later one, so
-after reset each line discards every beat up to and including the first beat with tlast, and
-counts one RESYNC when it discards at least one beat. The first frame after reset is
-therefore always discarded, also one whose first beat comes in the first cycle after reset,
-and its loss is handled like any other. Beats presented while i_rst_n is low are ignored. An
-APB access in the first cycle after reset completes with the reset values. A retransmission
-answer to a request sent before reset arrives at a channel that is off and is counted as
-ERR_CHANNEL.
+Reset clears every register and counter, turns every channel off, and frees every cell and hold
+descriptor. From the first clock edge with i_rst_n low, o_pready, o_rec_tvalid and o_tx_tvalid
+are low, so the block takes no APB access and sends no record or request. A frame in progress at
+reset cannot be parsed from its middle, and the block cannot tell a frame's first beat from a
+later one, so after reset each line discards every beat up to and including the first beat with
+tlast, and counts one RESYNC at that tlast. The first frame after reset is therefore always
+discarded, also one whose first beat comes in the first cycle after reset, and its loss is
+handled like any other. Beats presented while i_rst_n is low are ignored. An APB access whose
+setup phase falls in reset completes after reset with o_prdata 0 and has no effect. An access
+whose setup phase is in the first cycle after reset completes normally and sees the reset values. A retransmission answer to a request sent before reset arrives at
+a channel that is off and is counted as ERR_CHANNEL.
 
 Where requests meet
 ===================
@@ -669,7 +689,9 @@ Where requests meet
    * - A channel is armed while held packets of it remain
      - It arms once the last held packet is freed.
    * - A channel makes a request while its previous request still waits for i_tx_tready
-     - The new request replaces the waiting one, so at most one request per channel waits.
+     - The frame already on o_tx is held until it is taken. The new request replaces any
+       other that waits, so at most the frame on the port and one newer request per channel
+       wait.
    * - A waiting request's gap is filled, or its channel is turned off, before it is sent
      - The request is still sent. Its answers are dropped as duplicates, or as ERR_CHANNEL
        once the channel is off.
@@ -692,17 +714,18 @@ Where requests meet
      - Both are counted.
    * - CNT_CLR is written within two cycles of a counter event
      - Whether the event is counted after the clear is free.
-   * - An interrupt event and a write of 1 to the same IRQ_STATUS bit in one cycle
-     - The bit stays set.
+   * - A write of 1 to an IRQ_STATUS bit in the cycle of the bit's event or in the next cycle
+     - The bit is set after the write.
 
 Registers
 =========
 
-The registers are on an APB slave with a 12-bit byte address and 32-bit data. o_pready is
-high in every cycle outside reset, so every access completes in its first access cycle. An
-access to an unmapped address, or a write to a read-only register, completes with o_pslverr
-and has no effect. A read of an unmapped address returns 0. i_pstrb and i_pprot are ignored,
-so a write changes the whole register. Reserved bits read 0 and ignore writes.
+The registers are on an APB slave with a 12-bit byte address and 32-bit data. Address bits [1:0]
+are ignored. o_pready is high in every cycle outside reset, so every access completes in its
+first access cycle. An access to an unmapped address, or a write to a read-only register,
+completes with o_pslverr and has no effect. A read of an unmapped address returns 0. i_pstrb and
+i_pprot are ignored, so a write changes the whole register. Reserved bits read 0 and ignore
+writes.
 
 MAC addresses, IPv4 addresses and sessions are held with the first byte of the frame in the
 most significant bits.
@@ -774,7 +797,7 @@ most significant bits.
      - RETX_LIMITS
      - RW
      - [3:0] RETX_RETRIES, repeats of a request. [31:16] RETX_MAX_COUNT, the most messages
-       one request asks for (0 is taken as 1).
+       one request asks for. It reads back as written, and 0 acts as 1.
    * - 0x038
      - FREE_CELLS
      - RO
@@ -796,11 +819,11 @@ most significant bits.
      - 
      - the channel table, below
 
-ID and PARAM hold fixed values. FREE_CELLS and HOLD_FREE show live counts, which read
-0x02000200 and 0x00800080 after reset. Every other register resets to 0. Counters k run from 0
-to 39 and channels c from 0 to 31. IRQ_STATUS bits are set by their events and cleared by
-writing 1, and a bit whose event and clear fall in one cycle stays set. o_irq is a register
-that follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+ID and PARAM hold fixed values. FREE_CELLS and HOLD_FREE show live counts, which read 0x02000200
+and 0x00800080 after reset. Every other register resets to 0. Counters k run from 0 to 39 and
+channels c from 0 to 31. IRQ_STATUS bits are set by their events and cleared by writing 1. An
+event is registered for a cycle before it sets its bit. o_irq is a register that follows
+IRQ_STATUS and IRQ_ENABLE one cycle later.
 
 .. list-table:: Channel table, offsets from 0x800 + 64c
    :header-rows: 1
@@ -871,7 +894,9 @@ that follows IRQ_STATUS and IRQ_ENABLE one cycle later.
      - E, bits [63:32]
 
 Settings other than CH_CTRL are taken at arming (session, start) or read as frames arrive
-(addresses, ports, hold limit). They should be changed only while the channel is off.
+(addresses, ports, hold limit). They should be changed only while the channel is off. A CH_CTRL
+write shows in CH_STATUS within 8 cycles, except that an arming that waits for held packets to
+be freed shows once they are.
 
 Counters
 --------
@@ -938,7 +963,8 @@ cycles. Counters 0 to 15 are line A's and 16 to 31 line B's, in this order:
      - discards after reset
    * - 15
      - RETX
-     - retransmissions matched to a channel (also counted in their outcome)
+     - retransmissions matched to a channel, whatever their outcome after the match (also
+       counted in that outcome)
 
 .. list-table:: Global counters, k = 32 + i
    :header-rows: 1

@@ -147,9 +147,8 @@ order of the round robin itself.
 Decisions
 ---------
 
-The models needed these points, which the interface and the architecture leave open or
-state only in part. Each model follows them, and the specification can take them as
-they stand.
+The models follow these points, which the interface states in its sections Channel
+modes, Decisions and Gap rules, and the architecture in its section Sequencer.
 
 - A re-examination decides one head per event. It looks at line A's head first, so
   when both heads end at or below E it frees A's head, and B's head in a later event.
