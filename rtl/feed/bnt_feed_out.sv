@@ -60,9 +60,11 @@ module bnt_feed_out
   endfunction
 
   // record queue
+  logic                      queue_push;
+  logic                      queue_valid;
+  logic      [    REC_W-1:0] queue_bits;
   logic                      head_valid;
   logic                      head_pop;
-  logic      [    REC_W-1:0] head_bits;
   record_t                   head;
   logic                      head_data;
   logic                      head_cells;
@@ -92,24 +94,29 @@ module bnt_feed_out
   logic                      unused_out_full;
   logic                      unused_out_empty;
 
+  // A record that finds the queue empty is the head in its own cycle and goes straight to the
+  // output queue when it can, which saves a cycle of latency. It is queued otherwise.
+  assign queue_push = i_rec_valid && (queue_valid || !head_pop);
+
   bnt_fifo #(
       .WIDTH(REC_W),
       .DEPTH(REC_DEPTH)
   ) u_rec_q (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (i_rec_valid),
+      .i_in_valid (queue_push),
       .o_in_ready (o_rec_ready),
       .i_in_data  (i_rec),
-      .o_out_valid(head_valid),
-      .i_out_ready(head_pop),
-      .o_out_data (head_bits),
+      .o_out_valid(queue_valid),
+      .i_out_ready(head_pop && queue_valid),
+      .o_out_data (queue_bits),
       .o_count    (unused_rec_count),
       .o_full     (unused_rec_full),
       .o_empty    (unused_rec_empty)
   );
 
-  assign head = record_t'(head_bits);
+  assign head_valid = queue_valid || i_rec_valid;
+  assign head = queue_valid ? record_t'(queue_bits) : i_rec;
   assign head_data = head.rtype == REC_DATA;
   assign head_cells = head_data && (head.cells != '0);
 

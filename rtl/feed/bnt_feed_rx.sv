@@ -139,7 +139,9 @@ module bnt_feed_rx
   logic      [    NCELL_W-1:0] ret_first;
   logic      [    NCELL_W-1:0] ret_second;
   arrival_t                    arr;
+  logic                        arr_push;
   logic                        arr_in_ready;
+  logic                        arr_queued;
   logic      [      ARR_W-1:0] arr_out;
   logic                        pop;
   logic      [  ARR_CNT_W-1:0] unused_arr_count;
@@ -361,6 +363,11 @@ module bnt_feed_rx
     arr.cells = done_cells;
   end
 
+  // An arrival pushed into an empty FIFO is offered in the same cycle and is queued only if it
+  // is not taken. The sequencer can then see it with the frame's last cell write, which is safe
+  // because the buffer holds a read of a sub-bank back while a write to it is queued.
+  assign arr_push = push && (arr_queued || !i_arr_ready);
+
   bnt_fifo #(
       .WIDTH          (ARR_W),
       .DEPTH          (ARR_DEPTH),
@@ -368,10 +375,10 @@ module bnt_feed_rx
   ) u_arr_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (push),
+      .i_in_valid (arr_push),
       .o_in_ready (arr_in_ready),
       .i_in_data  (arr),
-      .o_out_valid(o_arr_valid),
+      .o_out_valid(arr_queued),
       .i_out_ready(i_arr_ready),
       .o_out_data (arr_out),
       .o_count    (unused_arr_count),
@@ -379,7 +386,8 @@ module bnt_feed_rx
       .o_empty    (unused_arr_empty)
   );
 
-  assign o_arr = arrival_t'(arr_out);
+  assign o_arr_valid = arr_queued || push;
+  assign o_arr = arr_queued ? arrival_t'(arr_out) : arr;
   assign pop = o_arr_valid && i_arr_ready;
 
   // unused reservation back at the frame's end

@@ -157,6 +157,7 @@ module tb_feed_rx;
     int lat;
     bit timed;
     bit counted;
+    int t_arrival;
     bit ovf;
   endclass
 
@@ -193,6 +194,7 @@ module tb_feed_rx;
   // expected events
   frame_c frame_q[$];
   frame_c arr_q[$];
+  frame_c uncounted_q[$];
   frame_c rsv_q[$];
   frame_c ret_q[$];
   pkt_c pkt_q[$];
@@ -426,7 +428,7 @@ module tb_feed_rx;
     // a cell that starts in the last beat behind another cell of the packet goes out a cycle
     // after it, and so does a one-beat frame
     tail = nbeats - 1 - q;
-    f.lat = (nbeats == 1 || (tail >= 1 && tail < (total - 4 * ihl - 28 + 63) / 64)) ? 5 : 4;
+    f.lat = (nbeats == 1 || (tail >= 1 && tail < (total - 4 * ihl - 28 + 63) / 64)) ? 4 : 3;
     if (f.drop) begin
       f.exp.kind = ARR_DROP;
     end
@@ -730,6 +732,7 @@ module tb_feed_rx;
     free_idx.delete();
     frame_q.delete();
     arr_q.delete();
+    uncounted_q.delete();
     rsv_q.delete();
     ret_q.delete();
     pkt_q.delete();
@@ -887,6 +890,20 @@ module tb_feed_rx;
     end
   endtask
 
+  // an arrival is counted at the latest in the next cycle
+  task automatic check_uncounted();
+    frame_c f;
+
+    while (uncounted_q.size() != 0) begin
+      f = uncounted_q.pop_front();
+      if (!f.counted) begin
+        $error("cycle %0d: arrival of frame %0d at cycle %0d with no counter event by now", cycle,
+               f.id, f.t_arrival);
+        errors++;
+      end
+    end
+  endtask
+
   // admission and cell writes
   task automatic check_buffer();
     frame_c f;
@@ -1025,9 +1042,10 @@ module tb_feed_rx;
         lat_seen[cycle-f.t_last]++;
       end
     end
+    // the counter events are registered, so they can follow an arrival offered at once
     if (!f.counted) begin
-      $error("cycle %0d: arrival of frame %0d before its counter event", cycle, f.id);
-      errors++;
+      f.t_arrival = cycle;
+      uncounted_q.push_back(f);
     end
     if (arr.cells == '0) begin
       if (arr.first_cell != '0) begin
@@ -1114,6 +1132,7 @@ module tb_feed_rx;
         model_reset();
       end else begin
         check_counters();
+        check_uncounted();
         check_buffer();
         if (arr_valid && arr_ready) begin
           check_arrival();
@@ -1545,8 +1564,8 @@ module tb_feed_rx;
              kind_seen[ARR_DROP]);
     $display("arrival latency from the last beat: 3 %0d, 4 %0d, 5 %0d", lat_seen[3], lat_seen[4],
              lat_seen[5]);
-    if (lat_seen[4] == 0) begin
-      $error("no arrival 4 cycles after its last beat");
+    if (lat_seen[3] == 0 || lat_seen[4] == 0) begin
+      $error("arrivals 3 and 4 cycles after the last beat not both seen");
       errors++;
     end
     if (errors != 0) begin

@@ -9,7 +9,7 @@ module tb_feed_small;
   localparam int REQ_FEW_CH = 5;
   localparam int OUT_RANDOM_RECORDS = 700;
   localparam int OUT_BURST_RECORDS = 30;
-  localparam int OUT_HDR_LATENCY = 2;
+  localparam int OUT_HDR_LATENCY = 1;
   localparam int OUT_READ_AHEAD = 2;
   localparam int CELL_IDS = 512;
   localparam int CNT_RANDOM_READS = 400;
@@ -805,6 +805,13 @@ module tb_feed_small;
         else if (out_started && out_exp.size() > 0) out_bubbles++;
       end
 
+      // records in, ahead of the packet reads since a record can be read in its push cycle
+      if (rec_valid && rec_ready) begin
+        rec_taken = 1'b1;
+        out_push_cycle = cycle;
+        out_expect(rec);
+      end
+
       // packet reads
       if (pkt_valid && pkt_ready) begin
         if (pkt_exp.size() == 0) begin
@@ -825,13 +832,6 @@ module tb_feed_small;
         end else begin
           rd_idx++;
         end
-      end
-
-      // records in
-      if (rec_valid && rec_ready) begin
-        rec_taken = 1'b1;
-        out_push_cycle = cycle;
-        out_expect(rec);
       end
     end
   end
@@ -884,8 +884,8 @@ module tb_feed_small;
     int stall_left;
     int mode;
 
-    // one record at a time, everything ready: header a cycle after the queue head, payload
-    // back to back
+    // one record at a time, everything ready: header in the cycle after the record push,
+    // payload back to back
     rec_tready   = 1'b1;
     rd_valid_pct = 100;
     rd_ready_pct = 100;
