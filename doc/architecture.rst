@@ -308,7 +308,10 @@ Write path
 
 AW acceptance maps the ID to a chain and enters the burst in the burst table. The splitter
 then issues one segment a cycle, with no dead cycle between bursts, and every segment
-allocates a tracker. The segment carries the line address, chain, burst, relaxed bit,
+allocates a tracker. bnt_trk keeps two free trackers prefetched for allocation. A free tracker is
+picked in two levels, the lowest free tracker of a group of 16 chosen in the previous cycle,
+so no pick spans all trackers in one cycle. The group choice passes over a group whose last
+free tracker is picked in the same cycle, so the chosen group always holds one. The segment carries the line address, chain, burst, relaxed bit,
 resolved stash and core, the covered flag and the last flag.
 
 A data slot is taken from the pool at a segment's first W beat. The beats of a segment merge
