@@ -36,6 +36,8 @@ module bnt_ord_fv
 );
 
   logic                o_starve_ok;
+  logic                o_starve_commit;
+  logic [      TW-1:0] o_starve_idx;
   logic [    NTRK-1:0] o_head;
   logic [    NTRK-1:0] o_unlink;
   logic                o_commit_valid;
@@ -91,6 +93,8 @@ module bnt_ord_fv
       .i_grant_idx    (i_grant_idx),
       .i_starve_take  (i_starve_take),
       .o_starve_ok    (o_starve_ok),
+      .o_starve_commit(o_starve_commit),
+      .o_starve_idx   (o_starve_idx),
       .i_wseg_done    (i_wseg_done),
       .i_wseg_idx     (i_wseg_idx),
       .i_wseg_mask    (i_wseg_mask),
@@ -141,6 +145,8 @@ module bnt_ord_fv
       .i_grant_idx    (i_grant_idx),
       .i_starve_take  (i_starve_take),
       .o_starve_ok    (o_starve_ok),
+      .o_starve_commit(o_starve_commit),
+      .o_starve_idx   (o_starve_idx),
       .i_take_idx     (i_take_idx),
       .i_wseg_done    (i_wseg_done),
       .i_wseg_idx     (i_wseg_idx),

@@ -31,6 +31,8 @@ module bnt_ord_props
     input logic [  TW-1:0] i_grant_idx,
     input logic            i_starve_take,
     input logic            o_starve_ok,
+    input logic            o_starve_commit,
+    input logic [  TW-1:0] o_starve_idx,
 
     // tracker of a starved request, free in the proof and unused in simulation
     /* verilator lint_off UNUSEDSIGNAL */
@@ -56,9 +58,9 @@ module bnt_ord_props
     input logic i_hp_wd_ready
 );
 
-  // a ready head waits one cycle for its ready flag, and is passed over at most once by the
-  // head and once by the starved commit of every other chain
-  localparam int HEAD_WAIT = 2 + 2 * (NCHAIN - 1);
+  // a ready head waits two cycles for the registered vector and its ready flag, and is passed
+  // over at most once by the head and once by the starved commit of every other chain
+  localparam int HEAD_WAIT = 3 + 2 * (NCHAIN - 1);
   localparam int CNT_W = $clog2(NTRK + 1);
   localparam int ROOM_W = $clog2(CQD + NTRK + 1) + 1;
   localparam int WAIT_W = $clog2(HEAD_WAIT + 2);
@@ -98,6 +100,8 @@ module bnt_ord_props
   logic [  NTRK-1:0] unposted;
   logic [ CNT_W-1:0] unposted_cnt;
   logic              starve_commit;
+  logic              sgrant_vld_r;
+  logic [    TW-1:0] sgrant_idx_r;
   logic [ CNT_W-1:0] resv_r;
   logic [ROOM_W-1:0] room_used;
 
@@ -209,8 +213,20 @@ module bnt_ord_props
     end
   end
 
+  // a starved head granted in the previous cycle, whose commit is due now
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sgrant_vld_r <= 1'b0;
+      sgrant_idx_r <= '0;
+    end else begin
+      sgrant_vld_r <= i_grant_valid && i_trk[i_grant_idx].starved && o_head[i_grant_idx] &&
+          i_trk[i_grant_idx].data_done && (i_trk[i_grant_idx].full || i_trk[i_grant_idx].be_only);
+      sgrant_idx_r <= i_grant_idx;
+    end
+  end
+
   // reservations, counted at the ports
-  assign starve_commit = o_commit_valid && i_grant_valid && (i_grant_idx == o_commit_idx);
+  assign starve_commit = o_commit_valid && sgrant_vld_r && (sgrant_idx_r == o_commit_idx);
   assign unposted = committed_r & ~posted_r;
   assign unposted_cnt = CNT_W'($countones(unposted));
   assign room_used = ROOM_W'(unposted_cnt) + ROOM_W'(resv_r);
@@ -227,9 +243,7 @@ module bnt_ord_props
 
   // commit causes
   assign live_cause = i_cready[o_commit_idx] && !i_snp_blk[o_commit_idx];
-  assign starve_cause = i_grant_valid && (i_grant_idx == o_commit_idx) &&
-      i_trk[o_commit_idx].starved && o_head[o_commit_idx] && i_trk[o_commit_idx].data_done &&
-      (i_trk[o_commit_idx].full || i_trk[o_commit_idx].be_only);
+  assign starve_cause = sgrant_vld_r && (sgrant_idx_r == o_commit_idx) && o_head[o_commit_idx];
   assign cut_cause = i_wseg_done && (i_wseg_idx == o_commit_idx) && (&i_wseg_mask) &&
       o_head[o_commit_idx] && (i_trk[o_commit_idx].own == OWN_HELD) &&
       !i_trk[o_commit_idx].upg && !i_snp_blk[o_commit_idx];
@@ -301,6 +315,11 @@ module bnt_ord_props
           !alloc_hit[i_take_idx] && !(i_grant_valid && (i_grant_idx == i_take_idx))))
   );
 
+  // bnt_trk takes no loss in a grant's cycle, so a granted line holds the line in the next
+  bnt_fv_assume u_as_grant_held (
+      .i_ok(!i_rst_n || !sgrant_vld_r || (i_trk[sgrant_idx_r].own == OWN_HELD))
+  );
+
   // A starved line requests through its reservation. The one other starved request is an
   // upgrade lost for the second time, and that line is neither full nor byte-enable only.
   bnt_fv_assume u_as_grant_starved (
@@ -355,6 +374,12 @@ module bnt_ord_props
       .i_ok(!i_rst_n || !o_commit_valid || live_cause || starve_cause || cut_cause)
   );
 
+  // the starved commit told to bnt_snp is the starved head granted in the cycle before
+  bnt_fv_assert u_f_starve_commit (
+      .i_ok(!i_rst_n || (o_starve_commit == starve_commit) && (!o_starve_commit ||
+          ((o_starve_idx == sgrant_idx_r) && act[o_starve_idx] && !committed_r[o_starve_idx])))
+  );
+
   // posts follow commits once each, in commit order
   bnt_fv_assert u_f_post_once (
       .i_ok(!i_rst_n || !o_post_valid || (committed_r[o_post_idx] && !posted_r[o_post_idx]))
@@ -376,7 +401,9 @@ module bnt_ord_props
   bnt_fv_assert u_f_cq_room (.i_ok(!i_rst_n || (room_used <= ROOM_W'(CQD))));
   bnt_fv_assert u_f_starve_room (.i_ok(!i_rst_n || !o_starve_ok || (room_used < ROOM_W'(CQD))));
   bnt_fv_assert u_f_starve_resv (.i_ok(!i_rst_n || !starve_commit || (resv_r != '0)));
-  bnt_fv_assert u_f_resv_match (.i_ok(!i_rst_n || (resv_r == CNT_W'($countones(sreq_r)))));
+  bnt_fv_assert u_f_resv_match (
+      .i_ok(!i_rst_n || (resv_r == CNT_W'($countones(sreq_r)) + CNT_W'(sgrant_vld_r)))
+  );
 
   // progress with the home ready
   if (PROGRESS) begin : g_progress
@@ -400,6 +427,12 @@ module bnt_ord_props
   a_commit_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_commit_valid |-> live_cause || starve_cause || cut_cause);
+
+  // the starved commit told to bnt_snp is the starved head granted in the cycle before
+  a_starve_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_starve_commit == starve_commit && (!o_starve_commit ||
+      (o_starve_idx == sgrant_idx_r && act[o_starve_idx] && !committed_r[o_starve_idx])));
 
   // posts follow commits once each, in commit order
   a_post_once :

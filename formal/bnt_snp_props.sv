@@ -31,8 +31,10 @@ module bnt_snp_props
     // tracker state
     /* verilator lint_off UNUSEDSIGNAL */
     // only the fields of the snoop rules are read
-    input trk_t i_trk[NTRK],
+    input trk_t            i_trk           [NTRK],
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic            i_starve_commit,
+    input logic [  TW-1:0] i_starve_idx,
 
     // decision
     input logic [NTRK-1:0] o_snp_blk,
@@ -122,9 +124,12 @@ module bnt_snp_props
   assign owner_any = |owner;
   assign owner_trk = i_trk[owner_idx];
 
+  // the starved commit of the decision cycle cannot be blocked, and makes the answer WB_PEND
   always_comb begin
     want_op = SR_MISS;
-    if (owner_any && !owner_trk.posted) begin
+    if (owner_any && i_starve_commit && (i_starve_idx == owner_idx)) begin
+      want_op = SR_WB_PEND;
+    end else if (owner_any && !owner_trk.posted) begin
       if ((owner_trk.own == OWN_HELD) && !owner_trk.committed) begin
         want_op = owner_trk.old_here ? SR_INV_DATA : SR_INV;
       end else if (owner_trk.committed) begin
@@ -219,6 +224,12 @@ module bnt_snp_props
     );
     bnt_fv_assume u_as_posted (.i_ok(!i_rst_n || !i_trk[i].posted || i_trk[i].committed));
   end
+
+  // bnt_ord's starved commit names a held line that has not committed
+  bnt_fv_assume u_as_starve_commit (
+      .i_ok(!i_rst_n || !i_starve_commit || (i_trk[i_starve_idx].act &&
+          (i_trk[i_starve_idx].own == OWN_HELD) && !i_trk[i_starve_idx].committed))
+  );
 
   // one bit of the data is followed
   bnt_fv_assume u_as_data_bit (.i_ok(!i_rst_n || !rst_prev_r || (i_data_bit == data_bit_r)));

@@ -117,7 +117,7 @@ module bnt_iocb
 );
 
   // tracker state
-  trk_t                   trk            [   NTRK];
+  trk_t                   trk               [   NTRK];
   logic    [    NTRK-1:0] cready;
   logic    [    NTRK-1:0] head;
   logic    [    NTRK-1:0] unlink;
@@ -161,6 +161,8 @@ module bnt_iocb
   logic                   oslot_take;
   logic                   starve_take;
   logic                   starve_ok;
+  logic                   starve_commit;
+  logic    [      TW-1:0] starve_commit_idx;
   logic                   starve_ev;
   logic    [NUM_PERR-1:0] perr;
   logic    [HP_TAG_W-1:0] perr_tag;
@@ -241,7 +243,7 @@ module bnt_iocb
   logic    [RD_CNT_W-1:0] rdreq_queue;
   logic                   rdreq_more;
   logic    [  NUM_RD-1:0] rd_wait;
-  logic    [  SLOT_W-1:0] rd_slot        [ NUM_RD];
+  logic    [  SLOT_W-1:0] rd_slot           [ NUM_RD];
   logic                   rdd_valid;
   logic    [    RD_W-1:0] rdd_entry;
   logic                   rdd_poison;
@@ -250,7 +252,7 @@ module bnt_iocb
 
   // control
   logic                   stash_en;
-  win_t                   win            [NUM_WIN];
+  win_t                   win               [NUM_WIN];
   logic                   berr_ev;
   logic                   rerr_ev;
   logic    [ NUM_CNT-1:0] cnt_ev;
@@ -474,6 +476,8 @@ module bnt_iocb
       .i_grant_idx    (grant_idx),
       .i_starve_take  (starve_take),
       .o_starve_ok    (starve_ok),
+      .o_starve_commit(starve_commit),
+      .o_starve_idx   (starve_commit_idx),
       .i_wseg_done    (wseg_done),
       .i_wseg_idx     (wseg_idx),
       .i_wseg_mask    (wseg_mask),
@@ -508,33 +512,35 @@ module bnt_iocb
   bnt_snp #(
       .NTRK(NTRK)
   ) u_snp (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_hp_snp_valid(i_hp_snp_valid),
-      .o_hp_snp_ready(o_hp_snp_ready),
-      .i_hp_snp_tag  (i_hp_snp_tag),
-      .i_hp_snp_addr (i_hp_snp_addr),
-      .o_hp_sr_valid (o_hp_sr_valid),
-      .i_hp_sr_ready (i_hp_sr_ready),
-      .o_hp_sr_op    (o_hp_sr_op),
-      .o_hp_sr_tag   (o_hp_sr_tag),
-      .o_hp_sr_poison(o_hp_sr_poison),
-      .o_hp_sr_data  (o_hp_sr_data),
-      .o_scam_valid  (scam_valid),
-      .o_scam_laddr  (scam_laddr),
-      .i_scam_match  (scam_match),
-      .i_trk         (trk),
-      .o_snp_blk     (snp_blk),
-      .o_loss_valid  (loss_valid),
-      .o_loss_idx    (loss_idx),
-      .o_rereq_valid (rereq_valid),
-      .o_rereq_idx   (rereq_idx),
-      .o_sbuf_req    (sbuf_req),
-      .o_sbuf_slot   (sbuf_slot),
-      .i_buf_rdata   (buf_rdata),
-      .i_buf_rpoison (buf_rpoison),
-      .o_snoop_ev    (snoop_ev),
-      .o_hit_ev      (hit_ev)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hp_snp_valid (i_hp_snp_valid),
+      .o_hp_snp_ready (o_hp_snp_ready),
+      .i_hp_snp_tag   (i_hp_snp_tag),
+      .i_hp_snp_addr  (i_hp_snp_addr),
+      .o_hp_sr_valid  (o_hp_sr_valid),
+      .i_hp_sr_ready  (i_hp_sr_ready),
+      .o_hp_sr_op     (o_hp_sr_op),
+      .o_hp_sr_tag    (o_hp_sr_tag),
+      .o_hp_sr_poison (o_hp_sr_poison),
+      .o_hp_sr_data   (o_hp_sr_data),
+      .o_scam_valid   (scam_valid),
+      .o_scam_laddr   (scam_laddr),
+      .i_scam_match   (scam_match),
+      .i_trk          (trk),
+      .i_starve_commit(starve_commit),
+      .i_starve_idx   (starve_commit_idx),
+      .o_snp_blk      (snp_blk),
+      .o_loss_valid   (loss_valid),
+      .o_loss_idx     (loss_idx),
+      .o_rereq_valid  (rereq_valid),
+      .o_rereq_idx    (rereq_idx),
+      .o_sbuf_req     (sbuf_req),
+      .o_sbuf_slot    (sbuf_slot),
+      .i_buf_rdata    (buf_rdata),
+      .i_buf_rpoison  (buf_rpoison),
+      .o_snoop_ev     (snoop_ev),
+      .o_hit_ev       (hit_ev)
   );
 
   bnt_buf u_buf (

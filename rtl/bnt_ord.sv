@@ -28,6 +28,8 @@ module bnt_ord
     input  logic [TW-1:0] i_grant_idx,
     input  logic          i_starve_take,
     output logic          o_starve_ok,
+    output logic          o_starve_commit,
+    output logic [TW-1:0] o_starve_idx,
 
     // segment writes, for cut-through
     input logic              i_wseg_done,
@@ -79,6 +81,15 @@ module bnt_ord
   logic [   NTRK-1:0] relaxed;
   logic [   NTRK-1:0] starve_rdy;
   logic [   NTRK-1:0] burst_bit           [BURST_W];
+  logic [   NTRK-1:0] live;
+  logic [   NTRK-1:0] held;
+  logic [   NTRK-1:0] flag_vec;
+
+  // registered inputs of the commit select
+  logic [   NTRK-1:0] cready_r;
+  logic [   NTRK-1:0] starve_rdy_r;
+  logic               grant_vld_r;
+  logic [     TW-1:0] grant_idx_r;
 
   // chains
   logic [ NCHAIN-1:0] head_vld;
@@ -86,11 +97,14 @@ module bnt_ord
   logic [   NTRK-1:0] head_onehot         [ NCHAIN];
   logic [BURST_W-1:0] head_burst          [ NCHAIN];
   logic [ NCHAIN-1:0] head_ready;
+  logic [ NCHAIN-1:0] head_live;
   logic [ NCHAIN-1:0] take;
 
   // strict arbiter
   logic [ NCHAIN-1:0] strict_gnt;
   logic               strict_any;
+  logic               strict_live;
+  logic               strict_pick;
   logic [     CW-1:0] unused_strict_chain;
   logic [     TW-1:0] strict_idx;
   logic [BURST_W-1:0] strict_burst;
@@ -108,6 +122,10 @@ module bnt_ord
   logic [BURST_W-1:0] starve_burst;
   logic               starve_sel;
   logic               cut_ok;
+  logic [   NTRK-1:0] cut_state;
+  logic [ NCHAIN-1:0] cut_head;
+  logic [BURST_W-1:0] cut_burst;
+  logic               cut_free;
   logic               cut_sel;
   logic               strict_sel;
   logic               rlx_sel;
@@ -133,9 +151,35 @@ module bnt_ord
       relaxed[i] = i_trk[i].relaxed;
       starve_rdy[i] = !i_trk[i].committed && i_trk[i].starved && i_trk[i].data_done &&
           (i_trk[i].full || i_trk[i].be_only);
+      held[i] = (i_trk[i].own == OWN_HELD);
       for (int b = 0; b < BURST_W; b++) begin
         burst_bit[b][i] = i_trk[i].burst[b];
       end
+    end
+  end
+
+  assign live = i_cready & ~i_snp_blk;
+
+  // The head-ready flag drops a line that has committed, lost the line or is blocked by a
+  // snoop up to the cycle it is formed in, and the relaxed pick, which may commit in that
+  // cycle. Only a snoop block in the pick cycle then fails the live check.
+  assign flag_vec = cready_r & ~committed & held & ~i_snp_blk & ~rlx_onehot;
+
+  // first stage
+  // The ready vectors formed from tracker state and the starved grant are registered, so
+  // the commit select starts at flops. A line becomes ready to pick one cycle later, and the
+  // picked line is checked against live state in the cycle it commits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cready_r     <= '0;
+      starve_rdy_r <= '0;
+      grant_vld_r  <= 1'b0;
+      grant_idx_r  <= '0;
+    end else begin
+      cready_r     <= i_cready;
+      starve_rdy_r <= starve_rdy;
+      grant_vld_r  <= i_grant_valid;
+      grant_idx_r  <= i_grant_idx;
     end
   end
 
@@ -147,14 +191,15 @@ module bnt_ord
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_committed  (committed),
-      .i_cready     (i_cready),
-      .i_snp_blk    (i_snp_blk),
+      .i_ready      (flag_vec),
+      .i_live       (live),
       .i_alloc_done (i_alloc_done),
       .i_alloc_idx  (i_alloc_idx),
       .i_alloc_chain(i_alloc_chain),
       .o_head_vld   (head_vld),
       .o_head_idx   (head_idx),
       .o_head_ready (head_ready),
+      .o_head_live  (head_live),
       .o_head       (o_head),
       .o_head_onehot(head_onehot),
       .i_take       (take_free),
@@ -169,7 +214,7 @@ module bnt_ord
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (head_ready),
-      .i_advance  (strict_sel),
+      .i_advance  (strict_pick && !hold),
       .o_gnt      (strict_gnt),
       .o_gnt_valid(strict_any),
       .o_gnt_idx  (unused_strict_chain)
@@ -195,9 +240,11 @@ module bnt_ord
     end
   end
 
+  assign strict_live = |(strict_gnt & head_live);
+
   // relaxed lines off the head
   assign rlx_cand = relaxed & i_cready & ~o_head;
-  assign rlx_ok   = relaxed & i_cready & ~i_snp_blk;
+  assign rlx_ok = relaxed & i_cready & ~i_snp_blk;
 
   bnt_ord_rlx #(
       .NTRK(NTRK)
@@ -216,7 +263,7 @@ module bnt_ord
   // The queue count plus the reservations is kept in its own register, because the sum
   // arrives too late for the commit select. The other commits are formed with the room before
   // this cycle's reservation, which comes late from the request pick. A reservation of the
-  // last entry then holds them, in the same last select as the starved grant.
+  // last entry then holds them in the last select.
   assign room = used_r < ROOM_W'(CQD);
   assign last_taken = i_starve_take && (used_r == ROOM_W'(CQD - 1));
   assign o_starve_ok = room;
@@ -249,34 +296,57 @@ module bnt_ord
     end
   end
 
-  // starved head at its grant goes first
-  // The grant's tag is compared with each chain's registered head. The grant's valid waits
-  // for the outstanding-request lookup, so it only chooses between the starved commit and
-  // the commit formed as if no grant came.
+  // starved head goes first, in the cycle after its grant
+  // A snoop that decides in this cycle does not stop it, and is answered WB_PEND.
   always_comb begin
     starve_burst = '0;
     for (int c = 0; c < NCHAIN; c++) begin
-      head_starve_rdy[c] = |(head_onehot[c] & starve_rdy);
-      starve_match[c] = head_starve_rdy[c] && (head_idx[c] == i_grant_idx);
+      head_starve_rdy[c] = |(head_onehot[c] & starve_rdy_r);
+      starve_match[c] = grant_vld_r && head_starve_rdy[c] && (head_idx[c] == grant_idx_r);
       if (starve_match[c]) begin
         starve_burst = starve_burst | head_burst[c];
       end
     end
   end
 
-  assign starve_sel = i_grant_valid && (|starve_match);
+  assign starve_sel = |starve_match;
+  assign o_starve_commit = starve_sel;
+  assign o_starve_idx = grant_idx_r;
 
   // cut-through of a whole head line on its segment write
-  assign cut_ok = i_wseg_done && o_head[i_wseg_idx] && (i_trk[i_wseg_idx].own == OWN_HELD) &&
-      !i_trk[i_wseg_idx].upg && (&i_wseg_mask) && !i_snp_blk[i_wseg_idx] && (cq_count == '0) && room;
+  // Each chain compares its registered head with the segment's index, so the index selects
+  // no tracker state and the chain that moves is known without a decode.
+  always_comb begin
+    for (int i = 0; i < NTRK; i++) begin
+      cut_state[i] = held[i] && !i_trk[i].upg && !committed[i] && !i_snp_blk[i];
+    end
+    for (int c = 0; c < NCHAIN; c++) begin
+      cut_head[c] = head_vld[c] && (head_idx[c] == i_wseg_idx) && |(head_onehot[c] & cut_state);
+    end
+  end
 
-  // one commit a cycle, formed as if no grant and no reservation came
-  assign strict_free = strict_any && room && !cut_ok;
-  assign rlx_free = rlx_valid && room && !cut_ok && !strict_any;
-  assign hold = starve_sel || last_taken;
-  assign cut_sel = cut_ok && !hold;
+  assign cut_ok = i_wseg_done && (|cut_head) && (&i_wseg_mask) && (cq_count == '0) && room;
+
+  // one commit a cycle, formed as if no reservation came
+  // A strict pick that fails its live check leaves the cycle without a commit. The arbiter
+  // still moves past it, so a stale flag costs one pick per round.
+  assign cut_free = cut_ok && !starve_sel;
+  assign strict_pick = strict_any && room && !cut_ok && !starve_sel;
+  assign strict_free = strict_pick && strict_live;
+  assign rlx_free = rlx_valid && room && !cut_ok && !strict_any && !starve_sel;
+  assign hold = last_taken && !starve_sel;
+  assign cut_sel = cut_free && !hold;
   assign strict_sel = strict_free && !hold;
   assign rlx_sel = rlx_free && !hold;
+
+  always_comb begin
+    cut_burst = '0;
+    for (int c = 0; c < NCHAIN; c++) begin
+      if (cut_head[c]) begin
+        cut_burst = cut_burst | head_burst[c];
+      end
+    end
+  end
 
   always_comb begin
     free_idx = rlx_idx;
@@ -285,26 +355,25 @@ module bnt_ord
     end
     if (cut_ok) begin
       free_idx   = i_wseg_idx;
-      free_burst = i_trk[i_wseg_idx].burst;
-    end else if (strict_free) begin
+      free_burst = cut_burst;
+    end else if (strict_any) begin
       free_idx   = strict_idx;
       free_burst = strict_burst;
     end
   end
 
-  // the grant and the reservation select last
-  assign o_commit_valid = starve_sel || ((cut_ok || strict_free || rlx_free) && !last_taken);
-  assign o_commit_idx   = starve_sel ? i_grant_idx : free_idx;
+  // the reservation selects last
+  assign o_commit_valid = starve_sel || ((cut_free || strict_free || rlx_free) && !last_taken);
+  assign o_commit_idx   = starve_sel ? grant_idx_r : free_idx;
   assign o_commit_burst = starve_sel ? starve_burst : free_burst;
 
   // chain heads that move with this commit
-  // A starved commit moves no head in its grant's cycle. Its chain hops over the committed
-  // line one cycle later, so the grant's valid only holds the other takes.
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
       take_free[c] = head_vld[c] && (
-          (cut_ok && (head_idx[c] == i_wseg_idx)) ||
-          (strict_free && strict_gnt[c]) ||
+          starve_match[c] ||
+          (cut_free && cut_head[c]) ||
+          (strict_pick && strict_gnt[c] && head_live[c]) ||
           (rlx_free && |(head_onehot[c] & rlx_onehot)));
     end
   end
@@ -353,11 +422,40 @@ module bnt_ord
       {starve_sel, cut_sel, strict_sel, rlx_sel}
   ));
 
+  // the chain compare finds the line that the segment's index names
+  a_cut_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wseg_done |-> (|cut_head) == (o_head[i_wseg_idx] && (i_trk[i_wseg_idx].own == OWN_HELD) &&
+      !i_trk[i_wseg_idx].upg && !i_snp_blk[i_wseg_idx]));
+  a_cut_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cut_sel |-> o_commit_burst == i_trk[i_wseg_idx].burst);
+
   // live-ready, or the starved grant, or the cut-through head
   a_commit_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit_valid |-> starve_sel || cut_sel ||
       (i_cready[o_commit_idx] && !i_snp_blk[o_commit_idx]));
+
+  // a picked head commits only when ready by the registered flag and live
+  a_strict_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    strict_sel |-> (strict_gnt & head_ready & head_live) != '0);
+
+  // a picked head fails its live check only under a snoop block of this cycle
+  a_strict_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    strict_pick && !strict_live |-> i_snp_blk[strict_idx]);
+
+  // the strict pointer moves only past a pick that had the commit slot
+  a_strict_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    strict_pick && !hold |-> room && !starve_sel && !cut_ok && !last_taken);
+  a_strict_keep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    strict_any && (starve_sel || cut_ok || hold || !room) |=> $stable(
+      u_strict_arb.mask_r
+  ));
 
   // a strict line commits only as its chain's head
   a_commit_order :
@@ -376,16 +474,23 @@ module bnt_ord
   a_starve_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> resv_r != '0);
 
-  // a starved commit is its chain's head, and holds every other commit
+  // a starved commit is its chain's head in the cycle after its grant, and goes alone
   a_starve_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> o_head[i_grant_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> o_head[grant_idx_r]);
+  a_starve_after_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_grant_valid && starve_rdy[i_grant_idx] && o_head[i_grant_idx] |=>
+      starve_sel && o_commit_idx == $past(
+      i_grant_idx
+  ));
+  a_starve_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    starve_sel |-> !(cut_sel || strict_sel || rlx_sel) && $onehot(
+      take
+  ));
   a_hold_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hold |-> !(cut_sel || strict_sel || rlx_sel) && take == '0);
-
-  // a snoop of the line cannot decide before its starved grant
-  a_starve_unblocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> !i_snp_blk[i_grant_idx]);
 
   // the line that moves a head is that head
   a_take_one :

@@ -9,10 +9,10 @@ module bnt_ord_chain
     input logic i_clk,
     input logic i_rst_n,
 
-    // tracker state
+    // tracker state, the ready vector registered and the live check of this cycle
     input logic [NTRK-1:0] i_committed,
-    input logic [NTRK-1:0] i_cready,
-    input logic [NTRK-1:0] i_snp_blk,
+    input logic [NTRK-1:0] i_ready,
+    input logic [NTRK-1:0] i_live,
 
     // allocation
     input logic          i_alloc_done,
@@ -23,6 +23,7 @@ module bnt_ord_chain
     output logic [NCHAIN-1:0] o_head_vld,
     output logic [    TW-1:0] o_head_idx   [NCHAIN],
     output logic [NCHAIN-1:0] o_head_ready,
+    output logic [NCHAIN-1:0] o_head_live,
     output logic [  NTRK-1:0] o_head,
     output logic [  NTRK-1:0] o_head_onehot[NCHAIN],
 
@@ -116,7 +117,7 @@ module bnt_ord_chain
         mv_head[c]  = i_alloc_idx;
         mv_nhead[c] = nhead_r[c];
       end
-      mv_ready[c] = nvld_r[c] && i_cready[nhead_r[c]];
+      mv_ready[c] = nvld_r[c] && i_ready[nhead_r[c]];
 
       // head stays
       st_vld[c]   = vld_r[c];
@@ -131,7 +132,7 @@ module bnt_ord_chain
         st_nvld[c]  = 1'b1;
         st_nhead[c] = i_alloc_idx;
       end
-      st_ready[c] = |(head_onehot[c] & i_cready);
+      st_ready[c] = |(head_onehot[c] & i_ready);
 
       vld_nxt[c] = i_hold ? (adv[STEP_HOLD][c] ? mv_vld[c] : st_vld[c]) :
           (adv[STEP_TAKE][c] ? mv_vld[c] : st_vld[c]);
@@ -248,11 +249,14 @@ module bnt_ord_chain
 
   assign o_head = head_vec_r & ~i_committed;
 
+  // the arbiter reads the registered flag, and the picked head is checked live after it
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
-      o_head_ready[c] = ready_r[c] && |(head_onehot[c] & i_cready & ~i_snp_blk);
+      o_head_live[c] = |(head_onehot[c] & i_live);
     end
   end
+
+  assign o_head_ready = ready_r;
 
   assign o_head_vld = vld_r;
   assign o_head_onehot = head_onehot;

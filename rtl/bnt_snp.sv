@@ -26,8 +26,10 @@ module bnt_snp
     output logic [LADDR_W-1:0] o_scam_laddr,
     input  logic [   NTRK-1:0] i_scam_match,
 
-    // tracker state
-    input trk_t i_trk[NTRK],
+    // tracker state, and the starved commit of this cycle
+    input trk_t          i_trk          [NTRK],
+    input logic          i_starve_commit,
+    input logic [TW-1:0] i_starve_idx,
 
     // decision
     output logic [NTRK-1:0] o_snp_blk,
@@ -69,6 +71,7 @@ module bnt_snp
   logic                   dec_vld_r;
   logic   [SNP_TAG_W-1:0] dec_tag_r;
   logic   [     NTRK-1:0] owner;
+  logic   [     NTRK-1:0] starve_now;
   logic   [     NTRK-1:0] st_inv;
   logic   [     NTRK-1:0] st_inv_data;
   logic   [     NTRK-1:0] st_wb_pend;
@@ -127,8 +130,11 @@ module bnt_snp
   end
 
   // decision stage, on live state
+  // A starved line commits in the cycle after its grant and cannot be blocked, so a snoop
+  // that decides in that cycle sees it as committed.
   always_comb begin
     for (int i = 0; i < NTRK; i++) begin
+      starve_now[i] = i_starve_commit && (i_starve_idx == TW'(i));
       owner[i] = i_scam_match[i] && i_trk[i].act && !i_trk[i].wait_pred;
       st_inv[i] = (i_trk[i].own == OWN_HELD) && !i_trk[i].committed && !i_trk[i].old_here;
       st_inv_data[i] = (i_trk[i].own == OWN_HELD) && !i_trk[i].committed && i_trk[i].old_here;
@@ -136,9 +142,9 @@ module bnt_snp
     end
   end
 
-  assign hit_inv = |(owner & st_inv);
-  assign hit_inv_data = |(owner & st_inv_data);
-  assign hit_wb_pend = |(owner & st_wb_pend);
+  assign hit_inv = |(owner & st_inv & ~starve_now);
+  assign hit_inv_data = |(owner & st_inv_data & ~starve_now);
+  assign hit_wb_pend = |(owner & (st_wb_pend | starve_now));
 
   always_comb begin
     owner_idx  = '0;

@@ -21,6 +21,7 @@ module tb_ord;
   localparam int PH_RANDOM = 0;
   localparam int PH_DRAIN = 1;
   localparam int PH_RATE = 2;
+  localparam int PH_STEAL = 3;
 
   // clock and reset
   logic clk;
@@ -151,6 +152,7 @@ module tb_ord;
   int                  alloc_pct;
   int                  reset_at;
   logic                force_alloc;
+  int                  force_grant;
   logic                late_data;
   logic                rd_vld;
   logic   [SLOT_W-1:0] rd_slot;
@@ -176,6 +178,7 @@ module tb_ord;
   int                  take_pick;
   int                  cut_expect;
   logic                starve_expect;
+  int                  starve_pend;
 
   // stats
   int                  n_commit;
@@ -187,6 +190,8 @@ module tb_ord;
   int                  n_merged;
   int                  n_starved_masked;
   int                  n_last_taken;
+  int                  n_starve_blocked;
+  int                  n_steal_wait;
 
   function automatic logic ready_of(int i);
     return trk[i].act && trk[i].own == OWN_HELD && !trk[i].upg && trk[i].data_done &&
@@ -259,6 +264,7 @@ module tb_ord;
       cut_due[i] = -1;
     end
     for (int c = 0; c < NCHAIN; c++) chain_sreq[c] = 1'b0;
+    starve_pend = -1;
     resv = 0;
     unposted = 0;
     post_q.delete();
@@ -307,6 +313,7 @@ module tb_ord;
       if (!trk[take_pick].full) trk[take_pick].be_only = 1'b1;
       resv++;
     end
+    starve_pend = (ev_grant && starve_expect) ? int'(grant_idx) : -1;
     if (ev_grant) begin
       int i = int'(grant_idx);
       trk[i].own = OWN_HELD;
@@ -446,7 +453,7 @@ module tb_ord;
     // requests of idle lines, the byte-enable fallback
     for (int i = 0; i < NTRK; i++) begin
       if (trk[i].act && trk[i].own == OWN_IDLE && !trk[i].starved && !trk[i].committed &&
-          $urandom_range(
+          phase != PH_STEAL && $urandom_range(
               0, 7
           ) == 0) begin
         ev_req[i] = 1'b1;
@@ -461,7 +468,13 @@ module tb_ord;
     end
 
     // grant of one pending line
-    if ($urandom_range(0, 99) < gnt_pct) begin
+    if (force_grant >= 0) begin
+      ev_grant = 1'b1;
+      grant_valid = 1'b1;
+      grant_idx = TW'(force_grant);
+      starve_expect = sreq[force_grant];
+      force_grant = -1;
+    end else if ($urandom_range(0, 99) < gnt_pct) begin
       n = $urandom_range(0, NTRK - 1);
       for (int k = 0; k < NTRK; k++) begin
         int i = (n + k) % NTRK;
@@ -479,12 +492,19 @@ module tb_ord;
       n = $urandom_range(0, NTRK - 1);
       for (int k = 0; k < NTRK; k++) begin
         int i = (n + k) % NTRK;
-        if (trk[i].act && trk[i].own == OWN_HELD && !trk[i].committed && !ev_loss) begin
+        if (trk[i].act && trk[i].own == OWN_HELD && !trk[i].committed && !ev_loss &&
+            i != starve_pend) begin
           ev_loss = 1'b1;
           ev_loss_idx = TW'(i);
           snp_blk[i] = 1'b1;
         end
       end
+    end
+
+    // a snoop deciding in a starved commit's cycle, answered WB_PEND, does not stop it
+    if (starve_pend >= 0 && $urandom_range(0, 3) == 0) begin
+      snp_blk[starve_pend] = 1'b1;
+      n_starve_blocked++;
     end
 
     // snoop blocks without a loss
@@ -535,7 +555,7 @@ module tb_ord;
 
     // cut-through conditions at the ports
     if (wseg_done && wseg_mask == ALL_LANES && trk[wseg_idx].own == OWN_HELD && !trk[wseg_idx].upg &&
-        head[wseg_idx] && !snp_blk[wseg_idx] && unposted == 0 && !starve_expect &&
+        head[wseg_idx] && !snp_blk[wseg_idx] && unposted == 0 && starve_pend < 0 &&
         (resv + int'(starve_take)) < CQD) begin
       cut_expect = int'(wseg_idx);
     end
@@ -549,7 +569,7 @@ module tb_ord;
     if (!rst_n) return;
     ev_commit = commit_valid;
     ev_commit_idx = commit_idx;
-    ev_starve = commit_valid && starve_expect && commit_idx == grant_idx;
+    ev_starve = commit_valid && starve_pend >= 0 && int'(commit_idx) == starve_pend;
     ev_post = post_valid;
     ev_post_idx = post_idx;
     ev_unlink = unlink;
@@ -591,11 +611,11 @@ module tb_ord;
     end
 
     // a reservation of the last queue entry, with no starved grant
-    if (starve_take && !starve_expect && unposted + resv == CQD - 1) n_last_taken++;
+    if (starve_take && starve_pend < 0 && unposted + resv == CQD - 1) n_last_taken++;
 
     // commit
-    if (starve_expect && !(commit_valid && commit_idx == grant_idx)) begin
-      fail($sformatf("starved head %0d not committed at its grant", grant_idx));
+    if (starve_pend >= 0 && !(commit_valid && int'(commit_idx) == starve_pend)) begin
+      fail($sformatf("starved head %0d not committed in the cycle after its grant", starve_pend));
     end
     if (cut_expect >= 0 && !(commit_valid && int'(commit_idx) == cut_expect)) begin
       fail($sformatf("head %0d did not cut through", cut_expect));
@@ -606,7 +626,7 @@ module tb_ord;
       if (!trk[i].act || trk[i].committed) fail($sformatf("commit of %0d not open", i));
       else begin
         if (trk[i].burst != commit_burst) fail($sformatf("commit %0d burst", i));
-        if (starve_expect && grant_idx == commit_idx) n_starve++;
+        if (starve_pend == i) n_starve++;
         else if (cut_expect == i) begin
           n_cut++;
           cut_due[i] = cycle + CUT_LATENCY;
@@ -617,7 +637,7 @@ module tb_ord;
           fail($sformatf("strict line %0d committed before an earlier line", i));
         end
         if (trk[i].relaxed && !head[i]) n_relaxed_early++;
-        if (unposted + resv + int'(starve_take) - int'(starve_expect) >= CQD) begin
+        if (unposted + resv + int'(starve_take) - int'(starve_pend == i) >= CQD) begin
           fail("commit queue overflow");
         end
       end
@@ -775,6 +795,92 @@ module tb_ord;
     end
   endtask
 
+  // a ready head of chain 0 loses the commit slot to a starved commit of every other chain in
+  // turn, and each of those chains then has a ready head as well
+  task automatic steal_phase();
+    int head_line;
+    int ready_at;
+    int steals;
+    bit taken;
+    alloc_pct = 0;
+    gnt_pct = 0;
+    loss_pct = 0;
+    blk_pct = 0;
+    wd_ready_pct = 100;
+    phase = PH_STEAL;
+    head_line = 0;
+    for (int k = 0; k < 2 * NCHAIN - 1; k++) begin
+      int c = (k + 1) / 2;
+      kind[k] = KIND_FULL;
+      trk[k] = '0;
+      trk[k].act = 1'b1;
+      trk[k].chain = CHAIN_W'(c);
+      trk[k].laddr = LADDR_W'(k);
+      trk[k].burst = BURST_W'(k);
+      trk[k].covered = 1'b1;
+      trk[k].data_done = 1'b1;
+      trk[k].data_slot = SLOT_W'(k);
+      trk[k].full = 1'b1;
+      if (k % 2 == 1) begin
+        trk[k].losses  = 2'd2;
+        trk[k].starved = 1'b1;
+      end else if (k != head_line) begin
+        trk[k].own = OWN_HELD;
+      end
+      seq[k] = next_seq;
+      next_seq++;
+      sreq[k] = 1'b0;
+      cut_due[k] = -1;
+      mask_m[k] = ALL_LANES;
+      data_m[k] = rand_data();
+      @(posedge clk);
+      #1;
+      cycle++;
+      alloc_done = 1'b1;
+      alloc_idx = TW'(k);
+      alloc_chain = CW'(c);
+      alloc_relaxed = 1'b0;
+      clear_events();
+      snp_blk = '0;
+      grant_valid = 1'b0;
+      wseg_done = 1'b0;
+      starve_take = 1'b0;
+      cbuf_gnt = 1'b0;
+      for (int x = 0; x < NTRK; x++) cready[x] = 1'b0;
+    end
+
+    // every starved head takes its reservation and requests
+    taken = 1'b0;
+    for (int t = 0; t < 64 * NCHAIN && !taken; t++) begin
+      step(1'b1);
+      taken = 1'b1;
+      for (int k = 1; k < 2 * NCHAIN - 1; k += 2) begin
+        if (!sreq[k]) taken = 1'b0;
+      end
+    end
+    if (!taken) fail("steal: starved heads did not all take a reservation");
+
+    // chain 0's head holds its line, and the starved grants follow one a cycle
+    trk[head_line].own = OWN_HELD;
+    ready_at = cycle + 1;
+    steals = 0;
+    for (int t = 0; t < 4 * (2 * NCHAIN + 4) && !trk[head_line].committed; t++) begin
+      if (t >= 1 && t < NCHAIN) force_grant = 2 * t - 1;
+      step(1'b1);
+      if (commit_valid && starve_pend >= 0) steals++;
+      if (commit_valid && int'(commit_idx) == head_line) begin
+        // the interface's H counts from the grant, one cycle before the line is held
+        if (cycle - ready_at + 1 > 3 + 2 * (2 * (NCHAIN - 1) + 1)) begin
+          fail($sformatf("steal: head committed %0d cycles after it was held", cycle - ready_at));
+        end
+        if (steals < NCHAIN - 1) fail($sformatf("steal: only %0d starved commits met the head", steals));
+        n_steal_wait = cycle - ready_at;
+      end
+    end
+    if (n_steal_wait < 0) fail("steal: the head did not commit");
+    force_grant = -1;
+  endtask
+
   task automatic drain(input string what);
     int t;
     alloc_pct = 0;
@@ -811,6 +917,9 @@ module tb_ord;
     n_merged = 0;
     n_starved_masked = 0;
     n_last_taken = 0;
+    n_starve_blocked = 0;
+    n_steal_wait = -1;
+    force_grant = -1;
     force_alloc = 1'b0;
     late_data = 1'b0;
     phase = PH_RANDOM;
@@ -852,8 +961,11 @@ module tb_ord;
 
     rate_phase();
     drain("line rate");
+    steal_phase();
+    drain("starved commits around a ready head");
     if (n_cut == 0) fail("no cut-through seen");
     if (n_starve == 0) fail("no starved commit seen");
+    if (n_starve >= 8 && n_starve_blocked == 0) fail("no snoop block in a starved commit's cycle");
     if (n_relaxed_early == 0) fail("no early relaxed commit seen");
     if (n_merged == 0) fail("no merged line seen");
     // the queue fills only with more trackers than entries
@@ -863,6 +975,7 @@ module tb_ord;
                n_commit, n_post, n_cut, n_starve, n_relaxed_early, n_stash, n_merged);
       $display("starved lines with old data, sent with byte enables %0d", n_starved_masked);
       $display("reservations of the last queue entry %0d", n_last_taken);
+      $display("head held to commit past every starved commit %0d cycles", n_steal_wait);
     end
     if (errors != 0) $fatal(1, "TEST FAILED seed=%0d errors=%0d", seed, errors);
     $display("TEST PASSED seed=%0d", seed);

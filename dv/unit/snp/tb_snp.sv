@@ -55,6 +55,8 @@ module tb_snp;
   logic buf_rpoison;
   logic snoop_ev;
   logic hit_ev;
+  logic starve_commit;
+  logic [TW-1:0] starve_idx;
 
   bnt_snp #(
       .NTRK(NTRK)
@@ -75,6 +77,8 @@ module tb_snp;
       .o_scam_laddr  (scam_laddr),
       .i_scam_match  (scam_match),
       .i_trk         (trk),
+      .i_starve_commit(starve_commit),
+      .i_starve_idx  (starve_idx),
       .o_snp_blk     (snp_blk),
       .o_loss_valid  (loss_valid),
       .o_loss_idx    (loss_idx),
@@ -101,6 +105,8 @@ module tb_snp;
   bit m_posted[NTRK];
   bit m_rereq_wait[NTRK];
   int m_seq[NTRK];
+  int m_starve_now;
+  int m_starve_next;
   int seq_next;
 
   // buffer model
@@ -196,6 +202,9 @@ module tb_snp;
     if (owner < 0) begin
       return SR_MISS;
     end
+    if (owner == m_starve_now) begin
+      return SR_WB_PEND;
+    end
     if (m_own[owner] == OWN_HELD && !m_committed[owner]) begin
       return m_old_here[owner] ? SR_INV_DATA : SR_INV;
     end
@@ -206,6 +215,8 @@ module tb_snp;
   endfunction
 
   function automatic void model_reset();
+    m_starve_now  = -1;
+    m_starve_next = -1;
     for (int i = 0; i < NTRK; i++) begin
       m_act[i] = 1'b0;
       m_line[i] = 0;
@@ -282,6 +293,8 @@ module tb_snp;
 
     // inputs of this cycle
     drive_trk();
+    starve_commit = (m_starve_now >= 0);
+    starve_idx = TW'(m_starve_now);
     scam_match = match_r;
     if (dir_snp) begin
       snp_valid = 1'b1;
@@ -463,8 +476,11 @@ module tb_snp;
     if (rereq_valid) begin
       m_rereq_wait[rereq_idx] = 1'b0;
     end
+    m_starve_next = -1;
     for (int i = 0; i < NTRK; i++) begin
-      if (lost[i]) begin
+      if (i == m_starve_now) begin
+        m_committed[i] = 1'b1;
+      end else if (lost[i]) begin
         m_own[i] = m_upg[i] ? OWN_PEND : OWN_IDLE;
         m_pend_d[i] = m_upg[i];
         m_upg[i] = 1'b0;
@@ -479,7 +495,7 @@ module tb_snp;
           end
           EV_STARVE_GRANT: begin
             m_own[i] = OWN_HELD;
-            m_committed[i] = 1'b1;
+            m_starve_next = i;
           end
           EV_COMMIT: m_committed[i] = 1'b1;
           EV_POST:   m_posted[i] = 1'b1;
@@ -495,8 +511,8 @@ module tb_snp;
           if (chance(p_grant)) begin
             m_own[i] = OWN_HELD;
             m_old_here[i] = m_pend_d[i];
-            if (!m_pend_d[i] && chance(p_starve)) begin
-              m_committed[i] = 1'b1;
+            if (!m_pend_d[i] && m_starve_next < 0 && chance(p_starve)) begin
+              m_starve_next = i;
             end
           end
         end else if (m_own[i] == OWN_HELD && !m_committed[i]) begin
@@ -520,6 +536,8 @@ module tb_snp;
         end
       end
     end
+
+    m_starve_now = m_starve_next;
 
     // a release wakes the oldest waiting tracker of its line
     for (int l = 0; l < NLINE; l++) begin
@@ -642,10 +660,18 @@ module tb_snp;
     idle(1);
     snoop_with(1, EV_GRANT_D, SR_INV_DATA);
 
-    // starved grant commits in the handshake cycle
+    // starved grant in the handshake cycle, commit in the decision cycle
     place(2, 2, OWN_PEND, 1'b0, 1'b0, 1'b0);
     idle(1);
     snoop_with(2, EV_STARVE_GRANT, SR_WB_PEND);
+
+    // starved grant one cycle before the handshake, commit in the handshake cycle
+    place(2, 2, OWN_PEND, 1'b0, 1'b0, 1'b0);
+    idle(1);
+    dir_ev  = EV_STARVE_GRANT;
+    dir_idx = 2;
+    step();
+    snoop_with(2, EV_NONE, SR_WB_PEND);
 
     // commit in the handshake cycle
     place(3, 3, OWN_HELD, 1'b1, 1'b0, 1'b0);
