@@ -96,6 +96,9 @@ bnt_iocb wires the units and holds the o_hp_active register.
    * - bnt_ord, bnt_req
      - head, starve_ok, starve_take, grant
      - chain heads and starved commit-queue reservations
+   * - bnt_ord to bnt_snp
+     - starve_commit, starve_idx
+     - the starved commit of this cycle, which a snoop deciding in it answers WB_PEND
    * - bnt_snp to bnt_trk, bnt_req
      - loss, rereq
      - ownership lost, response handshaken
@@ -282,7 +285,8 @@ cycle.
 
 A home message is taken in its handshake cycle. bnt_req decodes the tag of a GRANT or
 GRANT_D combinationally into the grant event of that cycle, so a snoop handshaken in the same
-cycle decides, in the next cycle, on the granted state.
+cycle decides, in the next cycle, on the granted state. bnt_ord registers the grant event
+before its starved-commit logic.
 
 CAM
 ===
@@ -398,17 +402,42 @@ A relaxed line may commit without the token. Once it has committed, the head pas
 one hop a cycle, so a strict line still waits for every earlier line of its chain. As the
 head moves past trackers, bnt_ord raises their bits of o_unlink.
 
-Commit selection does not search the trackers in one cycle. Each chain keeps a registered
-head-ready flag and a prefetched next head. Strict commits are chosen by a 16-way arbiter
-over the chains, and relaxed lines come from a separate arbiter that takes the commit slot
-only when no head is ready. At most one line commits a cycle. A tracker commits in cycle t
-only if o_cready is set for it in cycle t and its snp_blk bit is clear, so a loss in cycle t
-stops its commit from cycle t+1 on. The one exception is a starved line, which commits in
-its grant's handshake cycle. bnt_ord watches the grant event for it, and it uses the
-commit-queue entry reserved for its chain. For the commit bound in the interface, the
-arbiter passes over a ready head at most once per other chain, and a ready head with no
-competition commits within 2 cycles of its grant's handshake, one cycle for the grant to
-reach the tracker and one for the registered head-ready flag.
+Commit selection does not search the trackers in one cycle, and it starts at flops. The
+first stage of bnt_ord registers o_cready and the starved-ready vector (starved, data written,
+not committed, and full or be_only), so the vectors it selects from show the tracker state of
+the previous cycle. The other tracker fields it reads (committed, relaxed, burst) are
+registers of bnt_trk already. Each chain keeps a registered head-ready flag, formed from the
+registered o_cready of the head that follows this cycle's commit, and a prefetched next head.
+Strict commits are chosen by a 16-way arbiter over the head-ready flags, and relaxed lines
+come from a separate arbiter that takes the commit slot only when no head is ready. At most
+one line commits a cycle.
+
+The flag is also cleared for a line that has committed, does not hold ownership or is
+blocked by a snoop in the cycle the flag is formed, and for the relaxed arbiter's pick, which
+may commit in that cycle. These are flops of bnt_trk, bnt_snp and the relaxed arbiter. A flag
+is therefore stale only when a snoop blocks its head in the cycle the head is picked.
+
+The picked head is then checked against live state. In parallel with the arbiter each chain
+forms, from o_cready and snp_blk of its head in this cycle, whether the head may commit now,
+and only a pick that passes commits. A tracker therefore commits in cycle t only if o_cready
+is set for it in cycle t and its snp_blk bit is clear, so a loss in cycle t stops its commit
+from cycle t+1 on. A pick that fails the check leaves the cycle without a commit. The arbiter
+moves past a pick only when the pick had the commit slot, that is when no starved commit,
+cut-through, full queue or reservation of the last entry took the cycle, whether the live
+check then passed or not. A blocked head therefore costs one pick per round, and a head that
+loses the slot to another source keeps its turn. A chain can commit in consecutive cycles,
+because the flag of its next head comes from the prefetched head's registered state and that
+head is checked live like any other.
+
+The one exception to the live check is a starved line, which commits in the cycle after its
+grant's handshake and uses the commit-queue entry reserved for its chain. The registered
+vectors, the registered grant and the head-ready flags are reset, so a GRANT taken at a reset
+edge, or a starved commit due one cycle after the reset, is dropped with the rest of the
+bridge's state. For the commit
+bound in the interface, the arbiter passes over a ready head at most once per other chain,
+and a ready head with no competition commits within 3 cycles of its grant's handshake: one
+cycle for the grant to reach the tracker, one for the registered o_cready and one for the
+registered head-ready flag.
 
 Besides each chain's head index, bnt_ord keeps the heads of all chains as a registered
 vector, which drives o_head, and the chain of every tracker from its allocation. A chain's
@@ -422,18 +451,16 @@ pick. In the next cycle the pick commits only if o_cready is still set for it an
 snp_blk bit is clear. The line it picked is left out of the following pick.
 
 The grant event is valid late in the cycle, once bnt_req has found an OWN outstanding for the
-tag. bnt_ord compares the grant's index with the head of every chain whose head is a starved
-line ready to commit, and it forms the other commit sources as if no grant came. The grant's
-valid then only chooses between the starved commit and that outcome. A starved commit moves
-no chain head in its grant's cycle. The line is committed in the tracker at once, and its chain
-hops over it in the next cycle like over a committed relaxed line, so the next line of that
-chain becomes its head one cycle later than after any other commit. Each chain forms its next
-state both with and without the cycle's commit, and the grant's valid picks one of the two in
-the last step.
+tag, so bnt_ord registers it. In the next cycle it compares the registered index with the head
+of every chain whose head is in the registered starved-ready vector. A match commits that
+line ahead of every other source and moves its chain's head like any other commit. A snoop
+that decides in that cycle does not block it. bnt_snp takes the starved commit of the cycle
+and answers WB_PEND for that line, which is the answer the commit makes true.
 
 A starved issue reserves a commit-queue entry in the cycle it is picked, late in bnt_req. The
 other commit sources are formed with the room before that reservation, and a reservation of
-the last free entry holds them in the same last select as the starved grant.
+the last free entry holds them in the last select. Each chain forms its next state both with
+and without the cycle's commit, and that hold picks one of the two in the last step.
 
 A commit pushes the line into the commit queue (CQ_DEPTH entries) and passes the token on.
 The queue entry is filled in the cycle after the commit from the tracker registers, selected
@@ -501,10 +528,10 @@ A snoop never touches the request side. It takes the same three cycles for every
    * - t+1
      - decision
      - The registered match is reduced to the tracker that is not waiting for a predecessor.
-       Its live state, with a grant of cycle t already applied, selects the answer. snp_blk
-       stops the commit of every matched tracker in this cycle. An INV or INV_DATA raises the
-       loss event. For INV_DATA the buffer read of old_slot is issued at top priority and is
-       never refused.
+       Its live state, with a grant of cycle t already applied, and the starved commit of this
+       cycle select the answer. snp_blk stops the commit of every matched tracker in this
+       cycle, except a starved commit. An INV or INV_DATA raises the loss event. For INV_DATA
+       the buffer read of old_slot is issued at top priority and is never refused.
    * - t+2
      - response
      - The buffer data arrives, and the response register is loaded with opcode, tag, data
@@ -520,6 +547,9 @@ A snoop never touches the request side. It takes the same three cycles for every
    * - Tracker state
      - Answer
      - Afterwards
+   * - the starved commit of this cycle
+     - WB_PEND
+     - unchanged
    * - none, or own is not HELD, or posted
      - MISS
      - unchanged

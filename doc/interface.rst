@@ -632,8 +632,9 @@ A tracker that has lost ownership twice is starved. From then on:
 * It is written as WB with its byte enables unless its strobes are all set.
 * At most one starved request per chain is outstanding, and each has a commit-queue entry
   reserved for it.
-* Its GRANT commits it in the GRANT's handshake cycle, so a snoop of the line handshaken in
-  that cycle is answered WB_PEND.
+* It commits in the cycle after its GRANT's handshake, and no snoop can stop that commit. A
+  snoop of the line handshaken in the GRANT's cycle or in the cycle after is answered
+  WB_PEND.
 
 Snoops
 ------
@@ -641,7 +642,7 @@ Snoops
 A snoop is looked up against the line's oldest active tracker, the one that is not waiting for
 an earlier tracker of the same line. It is answered from the tracker's state in the cycle after
 the snoop's handshake (the decision cycle). A GRANT or GRANT_D taken in the snoop's handshake
-cycle applies first.
+cycle applies first. The first row of the table that applies gives the answer.
 
 .. list-table:: Snoop rules, by state in the decision cycle
    :header-rows: 1
@@ -653,6 +654,9 @@ cycle applies first.
    * - No tracker, or ownership not held, or posted
      - MISS
      - unchanged
+   * - A starved line in the cycle after its GRANT's handshake, which commits in this cycle
+     - WB_PEND
+     - unchanged, the write follows
    * - Holds ownership, not committed, holds no old data (it was granted with GRANT, or an
        upgrade is outstanding)
      - INV
@@ -748,7 +752,7 @@ Commit bound under a hammering agent
 
 An agent that takes the line back from the bridge whenever the bridge holds it cannot hold
 back a write for longer than three ownership rounds. A line that is not starved can lose
-twice, and then its starved request commits it at its grant.
+twice, and then its starved request commits it in the cycle after its grant.
 
 The bound counts from the first cycle t0 in which the line's tracker is its chain's head, its
 segment is written into the buffer, and no earlier tracker of the same line is left. It ends
@@ -756,7 +760,7 @@ at the line's commit, which comes no later than t0 + T with
 
 .. math::
 
-   T = 3\,(L + Q) + 2\,H + W_s + 12
+   T = 3\,(L + Q) + 2\,H + W_s + 13
 
 .. list-table:: Terms of the commit bound
    :header-rows: 1
@@ -776,8 +780,8 @@ at the line's commit, which comes no later than t0 + T with
      - NTRK + NUM_RD - 1 = 143
    * - H
      - cycles from a grant's handshake to the commit it allows when no snoop comes
-     - 2
-     - 2 + 2 (2 (NCHAIN - 1) + 1) = 64
+     - 3
+     - 3 + 2 (2 (NCHAIN - 1) + 1) = 65
    * - W_s
      - cycles the starved request waits for its reserved commit-queue entry
      - 0
@@ -787,10 +791,11 @@ The bound assumes these figures of the bridge, which the design must meet:
 
 * A tracker that may request, with no other request waiting, has its request presented no
   later than 2 cycles after the first cycle in which it may request.
-* A ready head with no other line competing for the commit commits no later than 2 cycles
+* A ready head with no other line competing for the commit commits no later than 3 cycles
   after the handshake of its grant.
 * Commit selection passes over a ready head at most once for every other chain, plus at most
-  one starved commit of every other chain.
+  one starved commit of every other chain. A pick of another chain whose head a snoop blocks
+  in that cycle counts as that chain's pass and costs one cycle.
 
 It rests on these assumptions about the home and the agent:
 
@@ -811,11 +816,11 @@ L to the grant and at most H to the cycle in which the line would commit. The sn
 handshaken at least one cycle before that. The decision follows in the next cycle, the answer
 is presented and accepted 3 cycles after the snoop, and the tracker may request again in the
 cycle after that. A lost round therefore lasts at most L + Q + H + 5 cycles. The starved round
-takes at most W_s, then 2 + Q, then L cycles, and commits at the grant, so it lasts at most
-L + Q + W_s + 2 cycles. An upgrade, or a round that started before t0, takes the place of one
+takes at most W_s, then 2 + Q, then L cycles, and commits in the cycle after the grant, so it
+lasts at most L + Q + W_s + 3 cycles. An upgrade, or a round that started before t0, takes the place of one
 of the three rounds and does not add one.
 
-At L = 80 the bound is 256 cycles for a full or a merged line when nothing competes, and 873
+At L = 80 the bound is 259 cycles for a full or a merged line when nothing competes, and 876
 cycles in the worst case. The harness checks every write against the worst-case figure. A
 line's write-data message follows its commit within 2 CQ_DEPTH + 1 cycles while the home
 accepts write data every cycle, plus one cycle for every snoop and every aged R read that
@@ -891,11 +896,15 @@ Where requests meet
    * - AW and AR on one ID in one cycle
      - The AW counts as earlier, and the read waits for that write to commit.
    * - Snoop and grant of the same line in one cycle
-     - The grant applies first. The snoop answers INV, INV_DATA with the GRANT_D data, or
-       WB_PEND if the grant committed a starved line.
+     - The grant applies first. The snoop answers INV, or INV_DATA with the GRANT_D data. If
+       the grant is a starved line's GRANT, the line commits in the snoop's decision cycle
+       and the snoop answers WB_PEND.
+   * - Snoop handshaken in the cycle after a starved line's GRANT
+     - WB_PEND. The line commits in that cycle.
    * - Snoop handshaken in the cycle the line commits
      - WB_PEND. A commit that would fall in the snoop's decision cycle is blocked, and the
-       snoop answers INV or INV_DATA.
+       snoop answers INV or INV_DATA. The one exception is a starved line in the cycle after
+       its GRANT, which commits and makes the snoop answer WB_PEND.
    * - Snoop to a committed, unposted line
      - WB_PEND. The write may reach the home before or after the response.
    * - Snoop to a line that posted before the decision cycle
@@ -913,9 +922,10 @@ Where requests meet
    * - Several trackers and reads ready to request
      - One request per cycle, issued fairly.
    * - Several lines ready to commit
-     - One commit per cycle. A starved line at its grant goes first. Strict heads are
-       chosen fairly among chains. A relaxed line commits only in a cycle with no ready head.
-       Between a cut-through and another ready head the order is free.
+     - One commit per cycle. A starved line in the cycle after its grant goes first. Strict
+       heads are chosen fairly among chains. A relaxed line that is not its chain's head
+       commits only in a cycle in which no chain's head is picked. Between a cut-through and
+       another ready head the order is free.
    * - Buffer write port
      - Inbound data first, then W segments. A W segment waits while the port is taken, and
        o_wready may fall.
@@ -950,8 +960,8 @@ home latency L of 80 cycles:
    * - 5% of lines snooped
      - 0.80 lines per cycle
 
-A line holds its tracker for about L + 12 cycles, so by Little's law the trackers needed are
-the rate times (L + 12). The second and third columns below are computed from that formula.
+A line holds its tracker for about L + 13 cycles, so by Little's law the trackers needed are
+the rate times (L + 13). The second and third columns below are computed from that formula.
 The last column is the line rate measured by ``make -C dv/tb sweep``, which runs t_line_rate
 (seed 1) over 20,000 lines of aligned 4 to 16 line bursts on 16 IDs with no snoops at each
 home latency.
@@ -965,25 +975,25 @@ home latency.
      - Rate that 128 trackers carry
      - Measured line rate (make -C dv/tb sweep)
    * - 20
-     - 30
+     - 31
      - 1.00 (one line per cycle)
-     - 0.998
+     - SWEEP20
    * - 40
-     - 49
+     - 50
      - 1.00
-     - 0.997
+     - SWEEP40
    * - 80
-     - 86
+     - 87
      - 1.00
-     - 0.995
+     - SWEEP80
    * - 120
-     - 123
-     - 0.97
-     - 0.942
+     - 124
+     - 0.96
+     - SWEEP120
    * - 160
-     - 160
+     - 161
      - 0.74
-     - 0.727
+     - SWEEP160
 
 .. list-table:: Snoop answer latency, from the snoop's handshake to o_hp_sr_valid
    :header-rows: 1
@@ -1005,8 +1015,9 @@ write-data output empty, and no snoop blocks it. It then commits in that cycle, 
 write-data message (WR_STASH for a stashed line) is presented no later than 4 cycles after
 the handshake of the line's last W beat. The testbench can establish these conditions at the
 ports when every earlier line of the chain has posted, the line's grant was handshaken before
-its last W beat, every other line granted before its last W beat has posted by then, and no
-snoop of the line is handshaken between its grant and its write-data message.
+its last W beat, every other line granted before its last W beat has posted by then, no GRANT
+or GRANT_D of another line is handshaken in the cycle of its last W beat, and no snoop of the
+line is handshaken between its grant and its write-data message.
 
 Errors
 ======
