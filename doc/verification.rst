@@ -125,9 +125,12 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
      - Reset values, read-write fields, strobes, unmapped and read-only offsets, stash
        windows, counters against port events, the held high word, interrupts, CNT_CLR and
        reset.
-   * - t_dr1 to t_dr11, t_sr1 to t_sr6
+   * - t_dr1 to t_dr11, t_sr1 to t_sr6, t_rc1, t_rc2
      - The failing cases of the design review, one test each, as listed in the Design
        review document.
+   * - t_starve_snoop_next
+     - A snoop in the cycle after a starved line's GRANT, the line's commit cycle, answered
+       WB_PEND.
    * - t_model_* (7 tests)
      - The counterexamples of the protocol models, replayed at the ports.
    * - t_meet_read_other_id, t_meet_aw_ar_same_cycle, t_meet_snoop_posted,
@@ -288,9 +291,10 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        t_release_fair_trackers (trackers that wait after a loss while every read entry
        re-requests).
      -
-   * - Starvation: two losses, head-only OWN, reserved entry, commit at the grant
-     - tb_ord, make formal (f_starve_resv). t_corner_starve_full, t_sr4, t_model_starved_commit,
-       t_cover_chains.
+   * - Starvation: two losses, head-only OWN, reserved entry, commit in the cycle after the
+       grant
+     - tb_ord, make formal (f_starve_resv, f_starve_commit). t_corner_starve_full, t_sr4,
+       t_model_starved_commit, t_starve_snoop_next, t_cover_chains.
      - cg_commit.cp_source.starved_grant, cg_commit.x_chain_losses,
        cg_snoop.cp_grant_cycle.starved_grant_wb_pend
    * - Snoop rules by tracker state, and answer timing

@@ -525,13 +525,13 @@ TB_TEST(t_model_snoop_blocks_commit, 300000) {
   note(env, "snoop against the W beat of a granted full line:%s", text);
 }
 
-// two losses to snoops one cycle after each grant, then the starved GRANT meets a snoop in its cycle
-TB_TEST(t_model_starved_commit, 300000) {
+// two losses to snoops one cycle after each grant, then the starved GRANT meets a snoop in its
+// cycle (offset 0) or in the next (offset 1), where the starved line commits
+static void starved_grant_snoop(Env& env, int offset, uint64_t base) {
   start(env);
   HomeConfig& home = env.home.config();
   home.agent_hold = 20;
   home.recall_latency = 20;
-  const uint64_t base = 0xF50000;
   BoundCheck bound(env, {0});
 
   struct Variant {
@@ -553,15 +553,16 @@ TB_TEST(t_model_starved_commit, 300000) {
     uint64_t line = base + 4 * round;
     LineLog& log = logs.emplace_back(env, line);
     int& starved_request = starved_requests.emplace_back(-1);
-    env.home.grant_hooks.push_back([&env, &log, &starved_request, line](uint64_t cycle, uint64_t granted, int, int) {
-      if (granted != line || log.losses() >= 2 || starved_request >= 0) return;
-      env.agents.own_at(kAgent, line, 0, Line{}, cycle + 1);
+    env.home.grant_hooks.push_back([&env, &log, &starved_request, line, offset](uint64_t cycle, uint64_t granted, int, int) {
+      bool lost = log.losses() < 2 && starved_request < 0;
+      bool starved = offset == 1 && starved_request >= 0;
+      if (granted == line && (lost || starved)) env.agents.own_at(kAgent, line, 0, Line{}, cycle + 1);
     });
-    env.home.request_hooks.push_back([&env, &log, &starved_request, line](uint64_t cycle, const ReqEvent& event) {
+    env.home.request_hooks.push_back([&env, &log, &starved_request, line, offset](uint64_t cycle, const ReqEvent& event) {
       if (event.line != line || event.op == kReqRdOnce || log.losses() < 2 || starved_request >= 0) return;
       starved_request = event.op;
       // queued behind the OWN, so the snoop comes with the grant
-      env.agents.own_at(kAgent, line, 0, Line{}, cycle + 1);
+      if (offset == 0) env.agents.own_at(kAgent, line, 0, Line{}, cycle + 1);
     });
 
     uint32_t starve_before = env.apb_read(counter_lo(kCntStarve));
@@ -583,11 +584,11 @@ TB_TEST(t_model_starved_commit, 300000) {
            starved_request < 0 ? "missing" : req_name(starved_request));
     if (starved_request >= 0 && log.answers.size() == 3 && log.grants.size() >= 3) {
       uint64_t grant = log.grants.back().cycle;
-      bool paired = log.snoops[2] == grant && log.grants.back().op == kReqOwn;
+      bool paired = log.snoops[2] == grant + offset && log.grants.back().op == kReqOwn;
       starved_pairs += paired;
       expect(env, paired, "%s: starved GRANT at cycle %llu, snoop at cycle %llu", variant.name, ull(grant), ull(log.snoops[2]));
-      expect(env, log.answers[2].op == kSrWbPend, "%s: snoop in the starved grant's cycle answered %s", variant.name,
-             sr_name(log.answers[2].op));
+      expect(env, log.answers[2].op == kSrWbPend, "%s: snoop %d cycles after the starved grant answered %s", variant.name,
+             offset, sr_name(log.answers[2].op));
     } else {
       expect(env, false, "%s: %zu answers, %zu grants (3 each expected)", variant.name, log.answers.size(), log.grants.size());
     }
@@ -605,9 +606,15 @@ TB_TEST(t_model_starved_commit, 300000) {
   }
   settle(env);
   bound.check();
-  expect(env, starved_pairs > 0, "a snoop in the starved grant's cycle was seen %d times", starved_pairs);
-  note(env, "a snoop in the starved grant's cycle was seen %d times of 3, each after two losses", starved_pairs);
+  expect(env, starved_pairs > 0, "a snoop %d cycles after the starved grant was seen %d times", offset, starved_pairs);
+  note(env, "a snoop %d cycles after the starved grant was seen %d times of 3, each after two losses", offset,
+       starved_pairs);
 }
+
+TB_TEST(t_model_starved_commit, 300000) { starved_grant_snoop(env, 0, 0xF50000); }
+
+// the snoop in the starved line's commit cycle, the cycle after its GRANT
+TB_TEST(t_starve_snoop_next, 300000) { starved_grant_snoop(env, 1, 0xF58000); }
 
 // upgrade OWN_D held at the request channel while the line is snooped, accepted before the INV
 TB_TEST(t_model_upgrade_snoop, 200000) {

@@ -6,6 +6,12 @@
 
 namespace tb {
 
+namespace {
+
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+}  // namespace
+
 // DR1: several short writes in one line, bursts sharing a line in consecutive cycles, and
 // predecessors released while their successors are looked up
 TB_TEST(t_dr1, 600000) {
@@ -336,6 +342,120 @@ TB_TEST(t_sr6, 400000) {
   expect(env, env.home.poisoned(line), "line 0x%llx lost its poison", static_cast<unsigned long long>(line));
   expect(env, !env.home.poisoned(line + 1), "full clean write left line 0x%llx poisoned",
          static_cast<unsigned long long>(line + 1));
+}
+
+// RC1: ready heads of ID 0 meet the starved commits of fifteen other IDs. Each of those lines
+// loses twice to a snoop in the cycle after its grant, and ID 0's burst is written when the
+// first starved request is seen, so its grants fall among the starved ones. Every line is held
+// to the commit bound.
+TB_TEST(t_rc1, 400000) {
+  start(env);
+  const uint64_t base = 0xD80000;
+  const int chains = kNumChains - 1;
+  const int agent = 5;
+  std::map<uint64_t, int> losses;
+  std::map<uint64_t, uint64_t> starved_grant;
+  std::vector<uint64_t> head_grants;
+  bool burst_sent = false;
+  BoundCheck bound(env, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15});
+  env.home.answer_hooks.push_back([&](uint64_t, uint64_t line, int op) {
+    if (losses.count(line) && (op == kSrInv || op == kSrInvData)) losses[line]++;
+  });
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    auto it = losses.find(line);
+    if (it == losses.end()) {
+      if (line >= base + 0x100 && line < base + 0x110) head_grants.push_back(cycle);
+      return;
+    }
+    if (it->second < 2) {
+      env.agents.own_at(agent, line, 0, Line{}, cycle + 1);
+    } else {
+      starved_grant[line] = cycle;
+    }
+  });
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    auto it = losses.find(event.line);
+    if (it == losses.end() || it->second < 2 || burst_sent) return;
+    burst_sent = true;
+    env.axi.write(env.axi.make_lines(0, base + 0x100, 16, 0, env.rng));
+  });
+  for (int c = 1; c <= chains; c++) {
+    uint64_t line = base + 4 * c;
+    losses[line] = 0;
+    env.axi.write(env.axi.make_lines(c, line, 1, 0, env.rng));
+  }
+  env.run_until([&] { return burst_sent && env.axi.idle(); }, 200000, "the starved lines and ID 0's burst");
+  settle(env);
+  bound.check();
+  int near = 0;
+  for (auto& [line, cycle] : starved_grant) {
+    for (uint64_t grant : head_grants) {
+      if (cycle + 8 >= grant && cycle <= grant + 8) {
+        near++;
+        break;
+      }
+    }
+  }
+  expect(env, static_cast<int>(starved_grant.size()) == chains, "%zu of %d lines were granted starved",
+         starved_grant.size(), chains);
+  expect(env, near > 0, "no starved GRANT within 8 cycles of a GRANT of ID 0's burst");
+  note(env, "%zu starved GRANTs, %d of them within 8 cycles of a GRANT of ID 0's burst", starved_grant.size(), near);
+}
+
+// RC2: a relaxed line between two strict lines of one ID is granted around its elder's GRANT
+// (the home's latency is raised for the elder's request), so it commits on the relaxed path in
+// the cycles just before the elder commits and then follows it as the head. The RTL's
+// assertion that a strict pick fails only under a snoop block checks the head-ready flag of
+// that line.
+TB_TEST(t_rc2, 400000) {
+  start(env);
+  const uint64_t base = 0xD90000;
+  HomeConfig& home = env.home.config();
+  const int latency = home.grant_latency;
+  const int offsets = 9;
+  const int rounds = 3;
+  uint64_t elder = 0;
+  int offset = 0;
+  uint64_t relaxed_first = 0;
+  std::map<uint64_t, uint64_t> grant_cycle;
+  std::map<uint64_t, uint64_t> post_cycle;
+  env.home.request_hooks.push_back([&](uint64_t, const ReqEvent& event) {
+    if (event.op == kReqRdOnce) return;
+    if (event.line == elder) home.grant_latency = latency + offset;
+    if (event.line == elder + 1) home.grant_latency = latency;
+  });
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) { grant_cycle[line] = cycle; });
+  env.home.post_hooks.push_back([&](uint64_t cycle, const WdEvent& event, uint64_t) { post_cycle[event.line] = cycle; });
+  int round = 0;
+  int spread[2 * offsets + 1] = {};
+  for (int r = 0; r < rounds; r++) {
+    for (offset = 0; offset < offsets; offset++) {
+      uint64_t line = base + 8 * round;
+      elder = line;
+      env.axi.write(env.axi.make_lines(1, line, 1, 0, env.rng));
+      env.axi.write(env.axi.make_lines(1, line + 1, 1, 1 << kAwuserRelaxed, env.rng));
+      env.axi.write(env.axi.make_lines(1, line + 2, 1, 0, env.rng));
+      round++;
+      wait_b(env, 3 * round);
+      env.drain(20000);
+      home.grant_latency = latency;
+      int64_t gap = static_cast<int64_t>(grant_cycle[line]) - static_cast<int64_t>(grant_cycle[line + 1]);
+      if (gap >= -offsets && gap <= offsets) spread[gap + offsets]++;
+      relaxed_first += post_cycle[line + 1] < post_cycle[line];
+      expect(env, post_cycle[line] < post_cycle[line + 2] && post_cycle[line + 1] < post_cycle[line + 2],
+             "line 0x%llx: the strict line after the relaxed one posted first", ull(line + 2));
+    }
+  }
+  settle(env);
+  char text[512];
+  int used = 0;
+  for (int k = 0; k <= 2 * offsets; k++) {
+    if (spread[k]) used += snprintf(text + used, sizeof(text) - used, " %+d:%d", k - offsets, spread[k]);
+  }
+  text[used] = 0;
+  expect(env, relaxed_first > 0, "the relaxed line never posted ahead of its elder");
+  note(env, "%d rounds, the relaxed line posted ahead of its elder in %llu; elder's GRANT after the relaxed one's, "
+       "cycles:rounds%s", round, ull(relaxed_first), text);
 }
 
 }  // namespace tb

@@ -104,9 +104,9 @@ void BoundCheck::check(uint64_t extra) {
   // (Benitoite-IOCB interface, Commit bound under a hammering agent)
   const uint64_t queue_wait = kNumTrackers + kNumReadEntries - 1;
   const uint64_t queue_depth = 32;
-  const uint64_t grant_to_commit = 2 + 2 * (2 * (kNumChains - 1) + 1);
+  const uint64_t grant_to_commit = 3 + 2 * (2 * (kNumChains - 1) + 1);
   const uint64_t starved_wait = 2 * queue_depth;
-  const uint64_t fixed = 12;
+  const uint64_t fixed = 13;
   const uint64_t commit_to_post = 2 * queue_depth + 1;
   uint64_t latency = static_cast<uint64_t>(env_.home.max_grant_latency());
   uint64_t bound = 3 * (latency + queue_wait) + 2 * grant_to_commit + starved_wait + fixed;
