@@ -9,7 +9,9 @@ case, and its fix is part of the design. Rows DR1 to DR11 come from the check of
 architecture, rows SR1 to SR6 from a second check of the revised architecture, and rows MR1
 to MR11 from a check of the change that merges a partial line with its old data as the
 commit queue reads it, in place of a merge copy in the buffer. Row RT1 comes from a later
-reading of the read turns against the request fairness rule. Where a later fix replaced an
+reading of the read turns against the request fairness rule. Rows RC1 and RC2 come from a
+check of the change that starts commit selection at registers, with the starved line
+committing in the cycle after its grant. Where a later fix replaced an
 earlier one, the row gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
@@ -63,8 +65,9 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - critical
      - A loss clears old_here, so a line is merged only with the GRANT_D data of its current
        grant. A starved line requests OWN and is written as WB with byte enables unless its
-       mask is full. It has a reserved commit-queue entry and commits in
-       its grant's cycle, so a snoop in that cycle answers WB_PEND.
+       mask is full. It has a reserved commit-queue entry and commits in the cycle after its
+       grant, which no snoop can block, so a snoop handshaken in the grant's cycle or the
+       next answers WB_PEND.
      - t_dr4 (passes, make test). make model (passes)
    * - DR5
      - A 100-byte packet at 0x1000 in two full-width beats. The second line is covered by
@@ -142,8 +145,8 @@ The covering tests are top-level tests of the harness. The protocol models are r
        ownership.
      - critical
      - A tracker commits in a cycle only if its live ready signal is set and no snoop blocks
-       it in that cycle, except a starved line in its grant's cycle. A loss clears the ready
-       signal from the next cycle.
+       it in that cycle, except a starved line in the cycle after its grant. A loss clears the
+       ready signal from the next cycle.
      - t_sr2 (passes, make test). make model (passes)
    * - SR3
      - Under continuous W traffic the buffer's write port always serves W segments and its
@@ -298,3 +301,31 @@ The covering tests are top-level tests of the harness. The protocol models are r
        read slots in the order in which they became ready, which bnt_rd keeps in a FIFO of
        entry indices.
      - t_meet_request_fair_slots (passes, make test)
+   * - RC1
+     - The strict arbiter moves past a picked head even when a starved commit takes the slot.
+       Chain 0's head is ready and the pointer is at 0, and chains 1 to 15 each have a starved
+       head with its OWN outstanding. Chain 0 is picked and loses the slot to chain 1's
+       starved commit, the pointer moves on, and chain 1's next head commits. After the k-th
+       such steal k chains pass chain 0, so it waits 15 steals and 120 passes, past the 62
+       cycles that H allows.
+     - major
+     - The pointer moves only past a pick that had the commit slot, that is when no starved
+       commit, cut-through, full queue or reservation of the last entry took the cycle,
+       whether the live check then passes or not. Assertions check that the pointer moves
+       only then and stays otherwise.
+     - the ordering unit testbench, whose steal phase meets a ready head with the starved
+       commit of every other chain in turn and checks it against H, and t_rc1 with the bound
+       check (pass, make test)
+   * - RC2
+     - The head-ready flag is formed from the registered o_cready alone. Chain c holds X, then
+       a relaxed line R that holds its line and is written, then Z. R commits on the relaxed
+       path in the cycle before X commits, so R becomes the head with its flag set from an
+       o_cready two cycles old. Chain c is picked and R fails the live check, so the slot is
+       lost with no loss of ownership to explain it.
+     - minor
+     - The flag is also cleared for a line that has committed, does not hold the line or is
+       blocked by a snoop in the cycle it is formed, and for the relaxed arbiter's pick. A
+       flag is then stale only under a snoop block in the pick cycle, which an assertion
+       checks, and the live check stays.
+     - t_rc2, with the assertion on every strict pick that fails its live check (passes, make
+       test)
