@@ -977,23 +977,23 @@ home latency.
    * - 20
      - 31
      - 1.00 (one line per cycle)
-     - SWEEP20
+     - 0.998
    * - 40
      - 50
      - 1.00
-     - SWEEP40
+     - 0.997
    * - 80
      - 87
      - 1.00
-     - SWEEP80
+     - 0.995
    * - 120
      - 124
      - 0.96
-     - SWEEP120
+     - 0.935
    * - 160
      - 161
      - 0.74
-     - SWEEP160
+     - 0.723
 
 .. list-table:: Snoop answer latency, from the snoop's handshake to o_hp_sr_valid
    :header-rows: 1
