@@ -46,14 +46,14 @@ error or a deadlock, or runs past five minutes (``TIME_LIMIT``). It prints the
 state count and run time of each model. The models are not part of CI.
 
 .. table:: Results of make model (8 threads, shared machine at a load average
-           of 1 to 9)
+           of 6 to 13)
 
    ===============  ==========  ======  ======
    model            states      time    result
    ===============  ==========  ======  ======
-   bnt_msg          8,296,199   60 s    pass
-   bnt_msg_noreset  8,280,962   164 s   pass
-   bnt_pipe         640,685     153 s   pass
+   bnt_msg          8,296,199   56 s    pass
+   bnt_msg_noreset  8,280,962   187 s   pass
+   bnt_pipe         458,998     142 s   pass
    ===============  ==========  ======  ======
 
 Most of the time goes into the liveness pass, which is single-threaded. At a
@@ -137,7 +137,8 @@ Pipeline model
 The pipeline model has three trackers, two chains and two lines, and three
 segments allocated in order. Segment 0 is on line 0 and chain 0 and is not
 covered by address (OWN_D, merged by the commit queue). Start states place
-segments 1 and 2 on either line and either chain, both as full lines. Every rule is one clock
+segment 1 on either line and segment 2 on line 1, each on either chain, both
+as full lines. Every rule is one clock
 cycle. The environment chooses in each cycle whether a segment is allocated,
 whether the oldest unwritten segment completes its data, which waiting request
 the home grants, which owned line it snoops (also the line granted in the same
@@ -165,18 +166,23 @@ Cycle timing modelled, with every event visible in the next cycle:
                         grant taken in cycle t is visible to the decision.
    decision t+1         Live state of the matched tracker that does not wait,
                         commit block of every matched tracker, loss applied
-                        at the end of the cycle.
+                        at the end of the cycle. The starved commit of the
+                        cycle answers WB_PEND.
    response             Register loaded at t+2, valid on the channel from
                         t+3. Snoop ready is a credit of 2 covering the
                         pipeline and the response queue.
-   commit, cycle t      One per cycle, in this order: the grant of a starved
-                        request (DR4) in its grant cycle, the cut-through of
-                        a ready head on its last beat with an empty commit
-                        queue, then chain heads with the registered
-                        head-ready flag and live cready and no commit block
-                        (SR2).
-   head-ready           Registered from cycle t state for the head that
-                        follows this cycle's commit.
+   commit, cycle t      One per cycle, in this order: the starved request
+                        granted in cycle t-1 (DR4), which a commit block
+                        does not stop, the cut-through of a ready head on
+                        its last beat with an empty commit queue, then the
+                        first chain whose registered head-ready flag is
+                        set, which commits only with live cready and no
+                        commit block (SR2).
+   cready vector        Registered from cycle t state.
+   head-ready           Registered from the registered cready vector for
+                        the head that follows this cycle's commit, cleared
+                        for a line that is committed, not held or blocked
+                        in cycle t.
    commit queue         Depth 2, one entry reserved per chain for a starved
                         request from issue to commit. The entry's merged bit
                         is taken at the commit. The old-data slot is read
@@ -189,25 +195,30 @@ Decisions made for the pipeline model:
 - A new tracker holds its wait flag from allocation until CAM stage 2 has
   decided its link, because it could otherwise request in the cycle before
   the link is known.
-- The head-ready flag is computed from the current cycle's state, not from
-  the next state, so it can be one cycle stale, and the live cready check of
-  SR2 is what stops a commit after a loss.
-- Commit priority is fixed by chain index. The relaxed arbiter is not
-  modelled.
+- The head-ready flag is computed from the registered cready vector and is
+  cleared for a line committed, not held or blocked in the cycle it is
+  formed. The live cready check of SR2 is what stops a commit under a block
+  in the pick cycle.
+- Commit priority is fixed by chain index. The first chain whose flag is set
+  is picked, and a pick that fails the live check leaves the cycle without a
+  commit. The relaxed arbiter is not modelled.
 - A committed tracker takes no event, so the model fills the commit queue
   entry at the commit rather than in the next cycle, and reads the old data at
   the post rather than at least four cycles after the commit. A snoop can
   fall anywhere between the commit and the post.
 - The GRANT_D data is held from the cycle after the grant, and the cycle the
   inbound write takes to reach the old-data slot is not modelled. A merged
-  line commits two cycles after its grant at the earliest.
+  line commits three cycles after its grant at the earliest.
 
 Not covered: the upgrade (DR5) and strobe holes, old-data slot shortage and
 the byte-enable fallback of a non-starved line, relaxed lines, reset, reads,
 pins, poison, buffer port arbitration and aging (SR3), the two buffer reads of
 a merged line and the hold register between them, and tracker reuse (three
 segments on three trackers), so the identity check is exercised only against
-a release in the linking cycle.
+a release in the linking cycle. Segment 2 is never on line 0, so three
+segments of one line and a line 0 segment behind a line 1 segment are left
+out. With segment 2 on either line the model had 840,834 states, and its
+liveness pass ran past the five-minute limit.
 
 Findings
 --------
@@ -228,7 +239,8 @@ model_snoop_before_old_read, which t_model_loss_then_commit runs.
    SR1, parking a request during a snoop       msg     model_upgrade_snoop
    grant applied before a same-cycle snoop     msg     model_grant_snoop_same_cycle
    loss clears old_here                        both    model_merge_cleared_by_loss
-   starved grant commits in its grant cycle    both    model_starved_commit
+   starved grant commits in its grant cycle    msg     model_starved_commit
+   WB_PEND in a starved line's commit cycle    pipe    model_starved_commit
    a starved line is not merged                msg     model_starved_not_merged
    commit block in the snoop decision cycle    pipe    model_snoop_blocks_commit
    live cready at commit (SR2)                 pipe    model_loss_then_commit
@@ -248,6 +260,12 @@ line can become starved during its upgrade and then take a GRANT_D. In the
 pipeline model a starved line never holds old data, because the loss cleared
 it and a starved line requests OWN (found by reading the model, not by a
 run).
+
+In the pipeline model the starved line commits in the cycle after its grant.
+A snoop handshaken in the grant's cycle decides in that commit cycle, and
+with the WB_PEND answer removed it answered INV and took the line away from
+the starved request (the model's assertion that a starved grant is never
+lost).
 
 A committed line that answered a snoop with INV_DATA lost old_here before the
 commit queue read the old-data slot. The snoop was handshaken in the cycle

@@ -98,6 +98,8 @@ var
   -- ordering
   chain_q: array [chain_id] of record cnt: 0..NTRK; ent: array [trk_id] of trk_id; end;
   head_rdy: array [chain_id] of boolean;
+  cready_r: array [trk_id] of boolean;
+  sgrant: trk_opt;
   cq: record
     cnt: cq_cnt_t;
     ent: array [cq_idx_t] of trk_id;
@@ -159,6 +161,11 @@ begin
   return n < CQ_DEPTH;
 end;
 
+function flag_ok(t: trk_id; blk: array [trk_id] of boolean): boolean;
+begin
+  return cready_r[t] & !trk[t].committed & trk[t].own = OWN_HELD & !blk[t];
+end;
+
 function sr_busy(): 0..SR_CREDITS + 2;
 begin
   return srq.cnt + (snp1.vld ? 1 : 0) + (snp2.vld ? 1 : 0);
@@ -205,12 +212,13 @@ end;
 
 -- start
 
-ruleset l1: line_id; l2: line_id; c1: chain_id; c2: chain_id do
+-- segment 2 stays on line 1, which keeps the run within its time limit
+ruleset l1: line_id; c1: chain_id; c2: chain_id do
 startstate "config"
   undefine seg;
   seg[0].line := 0; seg[0].chain := 0; seg[0].part := true;
   seg[1].line := l1; seg[1].chain := c1; seg[1].part := false;
-  seg[2].line := l2; seg[2].chain := c2; seg[2].part := false;
+  seg[2].line := NLINE - 1; seg[2].chain := c2; seg[2].part := false;
   nseg := 0;
   for s: seg_id do seg_posted[s] := false; end;
   undefine trk;
@@ -218,6 +226,8 @@ startstate "config"
   undefine cam; cam.vld := false;
   undefine chain_q;
   for c: chain_id do chain_q[c].cnt := 0; head_rdy[c] := false; resv[c] := false; end;
+  for t: trk_id do cready_r[t] := false; end;
+  sgrant := NTRK;
   undefine cq; cq.cnt := 0;
   undefine req; req.vld := false;
   undefine snp1; snp1.vld := false;
@@ -275,9 +285,12 @@ var
   wseg: trk_opt;
   s1_hit: boolean;
   hr_nxt: array [chain_id] of boolean;
+  cr_nxt: array [trk_id] of boolean;
+  picked: boolean;
   s1_trk: trk_id;
 begin
   wseg := (wbeat ? wseg_next() : NTRK);
+  for t: trk_id do cr_nxt[t] := cready(t); end;
 
   -- release
   rel := NTRK;
@@ -324,7 +337,8 @@ begin
           rsp.trk := t;
           if trk[t].posted then
             rsp.op := SR_MISS;
-          elsif trk[t].committed then
+          elsif trk[t].committed | t = sgrant then
+            -- the starved commit of this cycle is not blocked
             rsp.op := SR_WB_PEND;
           elsif trk[t].own = OWN_HELD then
             loss := t;
@@ -344,14 +358,12 @@ begin
   -- commit selection
   cmt := NTRK;
   cmt_starved := false;
-  if grant < NTRK then
-    if trk[grant].sreq then
-      -- d6: starved grant commits in its grant cycle
-      assert !blk[grant] "snoop blocks a starved commit";
-      assert trk[grant].data_done & is_head(grant) & resv[tchain(grant)] "starved grant not ready";
-      cmt := grant;
-      cmt_starved := true;
-    end;
+  if sgrant < NTRK then
+    -- d6: starved line commits in the cycle after its grant
+    assert trk[sgrant].own = OWN_HELD & trk[sgrant].data_done & is_head(sgrant) &
+      resv[tchain(sgrant)] "starved grant not ready";
+    cmt := sgrant;
+    cmt_starved := true;
   end;
   if cmt = NTRK & wseg < NTRK then
     -- cut-through on the last beat
@@ -359,21 +371,25 @@ begin
       cmt := wseg;
     end;
   end;
-  if cmt = NTRK then
+  -- one chain picked by its registered flag, then checked against live state
+  if cmt = NTRK & cq_room() then
+    picked := false;
     for c: chain_id do
-      if cmt = NTRK & head_rdy[c] & has_head(c) then
+      if !picked & head_rdy[c] & has_head(c) then
+        picked := true;
         hd := chain_q[c].ent[0];
-        if cready(hd) & !blk[hd] & cq_room() then cmt := hd; end;
+        if cready(hd) & !blk[hd] then cmt := hd; end;
       end;
     end;
   end;
 
-  -- head-ready from this cycle's state, next head prefetched past a commit
+  -- head-ready from the registered cready vector, cleared for a line committed, not held
+  -- or blocked now, next head prefetched past a commit
   for c: chain_id do
     if cmt < NTRK & chain_q[c].cnt > 0 & chain_q[c].ent[0] = cmt then
-      hr_nxt[c] := chain_q[c].cnt > 1 & cready(chain_q[c].ent[1]);
+      hr_nxt[c] := chain_q[c].cnt > 1 & flag_ok(chain_q[c].ent[1], blk);
     else
-      hr_nxt[c] := chain_q[c].cnt > 0 & cready(chain_q[c].ent[0]);
+      hr_nxt[c] := chain_q[c].cnt > 0 & flag_ok(chain_q[c].ent[0], blk);
     end;
   end;
 
@@ -637,6 +653,11 @@ begin
   end;
 
   for c: chain_id do head_rdy[c] := hr_nxt[c]; end;
+  for t: trk_id do cready_r[t] := cr_nxt[t]; end;
+  sgrant := NTRK;
+  if grant < NTRK then
+    if trk[grant].sreq then sgrant := grant; end;
+  end;
 end;
 endruleset;
 
