@@ -122,28 +122,28 @@ run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 | figure | required | measured | make target |
 | --- | --- | --- | --- |
 | line rate, 100,000 aligned 4-16 line bursts, 16 IDs, 80-cycle home, no snoops | >= 0.93 lines/cycle | 0.999 | `make -C dv/tb full` (t_line_rate) |
-| line rate, as above with 5% of lines snooped | >= 0.80 lines/cycle | 0.939 | `make -C dv/tb full` (t_line_rate_snoop) |
-| line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.747 | `make -C dv/tb full` (t_line_rate_partial) |
+| line rate, as above with 5% of lines snooped | >= 0.80 lines/cycle | 0.937 | `make -C dv/tb full` (t_line_rate_snoop) |
+| line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.744 | `make -C dv/tb full` (t_line_rate_partial) |
 | snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 worst for MISS and INV; every answer of every test is checked against 3 and 5 | `make test` (t_snoop_wait, t_dr8) |
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
-| commit time under a hammering agent, L = 80 | specification's bound, 873 + 65 cycles | 300 cycles worst (261 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
+| commit time under a hammering agent, L = 80 | specification's bound, 876 + 65 cycles | 301 cycles worst (263 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (348), 100.0% of branches (550) | `make coverage` |
-| cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (348), 100.0% of branches (550), release RTL, not run since the commit-select change | `make coverage` |
+| cover points of the test plan hit | every one | 287 of 287, release RTL, not run since the commit-select change | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
-| setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | -245 ps (missed, see Known issues) | `make synth` |
-| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units | `make pnr` |
-| routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr` |
-| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known | `make gls` |
+| setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | -140 ps (missed, see Known issues) | `make synth` |
+| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units, release RTL, not run since the commit-select change | `make pnr` |
+| routed netlist of each unit against its RTL | equal | proved equal, all eight units, release RTL, not run since the commit-select change | `make pnr` |
+| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known, release RTL, not run since the commit-select change | `make gls` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
 (`make -C dv/tb sweep`):
 
 | home latency L (cycles) | 20 | 40 | 80 | 120 | 160 |
 | --- | --- | --- | --- | --- | --- |
-| lines per cycle | 0.998 | 0.997 | 0.995 | 0.942 | 0.727 |
+| lines per cycle | 0.998 | 0.997 | 0.995 | 0.935 | 0.723 |
 
 Synthesis of the full design at 425 MHz (2.353 ns), ASAP7 slow corner (SS, RVT cells; the
 register-file macro has one Liberty file, which stands in for the slow corner), before
@@ -151,35 +151,36 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 246,996, of them 40,681 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,506 um2 |
-| worst setup slack | -245 ps (target 0, missed) |
-| total negative slack | -3.0 ns |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 9 ps to spare |
+| cells | 248,345, of them 40,964 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,608 um2 |
+| worst setup slack | -140 ps (target 0, missed) |
+| total negative slack | -0.23 ns |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 240 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_ord | 6,067 | -245 | bnt_trk's tracker state through the commit select to a chain's next head |
-| bnt_trk | 15,974 | -159 | free vector of the tracker pool to the prefetched free index |
-| bnt_req | 1,255 | 110 | request pick |
-| bnt_axi_in | 9,447 | 232 | i_awid to the chain map |
-| bnt_buf | 883 | 242 | bnt_req's request pick to the read-slot offer |
-| bnt_csr | 1,868 | 250 | i_paddr to a stash window register |
-| bnt_rd | 3,033 | 329 | |
-| bnt_snp | 2,154 | 1,347 | |
-| (inputs) | | -132 | i_hp_rsp_tag through the starved grant to a chain's next head |
+| bnt_buf | 883 | -140 | bnt_ord's starved commit (chain heads against the registered grant) through bnt_snp's decision and the snoop read request to the buffer's same-slot compare |
+| bnt_ord | 6,331 | 42 | bnt_trk's tracker state through a chain's commit to its next head |
+| bnt_axi_in | 9,447 | 168 | i_awid to the chain map |
+| bnt_rd | 3,033 | 226 | |
+| bnt_trk | 15,993 | 240 | |
+| bnt_req | 1,255 | 249 | request pick |
+| bnt_csr | 1,868 | 380 | i_paddr to a counter hold register |
+| bnt_snp | 2,154 | 756 | |
+| (inputs) | | 168 | i_awid to the chain map |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
 keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
 any time it has to spare there for area, so the slack timed before placement moves by
-hundreds of picoseconds between edits of unrelated logic. The runs gave, oldest first, -132
-ps and -2 ps (the two structural attempts), -12 ps after the old-data merge moved into the
-commit queue, -290 ps after the read splitter's line-address step was split into two parts,
--104 ps after the read turns were added to the request pick, -33 ps and -89 ps after the
-counter events were registered and the starved grant was made the last select in bnt_ord,
-and -245 ps in the release run, after the registered commit decode in the burst table, the
-one-hot clear of the free tracker and the read-line queue in bnt_rd. The best run is -2 ps.
-The miss is in the known-issues list.
+hundreds of picoseconds between edits of unrelated logic. The runs of the release gave, oldest
+first, -132, -2, -12, -290, -104, -33, -89 and -245 ps (the release run, whose worst paths ran
+from bnt_trk's tracker state through the commit select, from i_hp_rsp_tag through the starved
+grant, and from the free vector to the prefetched free index). The free tracker pick in two
+levels alone gave +44 ps. With the commit select starting at registers and the starved grant
+registered, the runs gave -272 ps (the cut-through's lookup of the written line into a chain's
+next head) and -117 ps (the cut-through compared against each chain's head), and -140 ps with
+the same RTL once the synthesis script kept a tenth of the period free, which is the run in the
+tables. The miss is in the known-issues list.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
@@ -240,7 +241,7 @@ target or a limit of the checks, not a failing test.
 
 | entry | what is missed, and why |
 | --- | --- |
-| timing before placement | `make synth` misses 425 MHz by 245 ps (total -3.0 ns) on paths from bnt_trk's tracker state into bnt_ord's next chain head, from i_hp_rsp_tag into the same registers, and in bnt_trk's free-tracker pick. The best of eight runs, each after changes to the RTL, gave -2 ps. Each unit meets the clock after layout. |
+| timing before placement | `make synth` misses 425 MHz by 140 ps (total -0.23 ns), on paths from bnt_ord's starved commit, formed from the chain heads against the registered grant, through bnt_snp's decision and its buffer read request to bnt_buf's same-slot compare. Forming at the grant whether it names a starved head, so that the starved commit leaves bnt_ord from a register, would take this path off; the redesign stopped after two attempts without it. The other units have 42 ps or more. |
 | layout scope | `make pnr` lays out each unit alone at NTRK=16 and NCHAIN=4, so paths between units, the selections across all 128 trackers and the top level's own logic are timed only by `make synth`. |
 | formal scope | The proofs check the properties in `formal/` at NTRK=4 and NCHAIN=2. The RTL's own assertions run only in simulation, because the formal front end does not take them, and bnt_ord's write-data fields are not checked. |
 | gate-level scope | `make gls` runs t_smoke on the synthesized netlist at NTRK=16 and NCHAIN=4, not on a routed one, and checks from unknown values only the control outputs over 200 idle cycles. |
