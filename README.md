@@ -129,8 +129,8 @@ run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 | commit time under a hammering agent, L = 80 | specification's bound, 876 + 65 cycles | 301 cycles worst (263 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (348), 100.0% of branches (550), release RTL, not run since the commit-select change | `make coverage` |
-| cover points of the test plan hit | every one | 287 of 287, release RTL, not run since the commit-select change | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (367), 99.1% of branches (561 of 566) | `make coverage` |
+| cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
 | setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | -140 ps (missed, see Known issues) | `make synth` |
