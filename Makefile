@@ -18,6 +18,16 @@ MACROS := fakeregfile_128x64
 flist = $(if $(wildcard $(1)),$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(1)))
 MACRO_MODELS = $(filter-out -f $(RTL_F) $(call flist,$(RTL_F)),$(call flist,$(SIM_F)))
 
+# the feed handler, a block of its own with its own file lists. The constraints name only the
+# clock and the reset, which both blocks share.
+FEED_TOP := bnt_feed
+FEED_F := rtl/feed/bnt_feed.f
+FEED_SIM_F := rtl/feed/bnt_feed_sim.f
+FEED_MACROS := fakeram7_256x256 fakeregfile_128x64
+FEED_MACRO_MODELS = $(filter-out -f $(FEED_F) $(call flist,$(FEED_F)),$(call flist,$(FEED_SIM_F)))
+# the bridge's unit testbenches, the ones make coverage measures
+BRIDGE_UNITS := axi_split ord ord_props ord_small snp snp_props trk trk_small
+
 # asap7 slow corner
 FLOW_HOME ?= /opt/orfs/flow
 LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -26,6 +36,7 @@ CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
 	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 # the platform has one register-file Liberty, which stands in for the slow corner
 MACRO_LIBS := $(LIB_DIR)/fakeregfile_128x64.lib
+FEED_MACRO_LIBS := $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(FEED_MACROS)))
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # gate-level runs at the size that is laid out, with the full buffer and its macros
@@ -63,12 +74,17 @@ include tools/flow.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt \
 	-f $(RTL_F) $(MACRO_MODELS)
 SLANG = slang --quiet -Werror --top $(TOP) -f $(RTL_F) $(MACRO_MODELS)
+FEED_VERILATOR_LINT = verilator --lint-only -Wall --top-module $(FEED_TOP) rtl/feed/lint_waivers.vlt \
+	-f $(FEED_F) $(FEED_MACRO_MODELS)
+FEED_SLANG = slang --quiet -Werror --top $(FEED_TOP) -f $(FEED_F) $(FEED_MACRO_MODELS)
 
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
+	lint-feed-verilator lint-feed-slang elab-feed synth-feed \
 	test test-sim coverage formal elab elab-full elab-small model synth pnr gls gls-synth \
 	gls-smoke gls-reset mutants mutants-ci check-tools clean
 
-lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format
+lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-feed-verilator \
+	lint-feed-slang lint-format
 
 lint-verilator:
 	$(VERILATOR_LINT)
@@ -81,6 +97,12 @@ lint-slang:
 
 lint-slang-small:
 	$(SLANG) $(addprefix -G ,$(SMALL))
+
+lint-feed-verilator:
+	$(FEED_VERILATOR_LINT)
+
+lint-feed-slang:
+	$(FEED_SLANG)
 
 lint-format:
 	@status=0; \
@@ -106,10 +128,10 @@ COVERAGE_FLAGS ?=
 coverage:
 	rm -rf $(BUILD)/coverage/data
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --only 'unit/*' --only tb \
-	  --coverage $(BUILD)/coverage/data $(COVERAGE_FLAGS) || status=1; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage $(addprefix --only unit/,$(BRIDGE_UNITS)) \
+	  --only tb --coverage $(BUILD)/coverage/data $(COVERAGE_FLAGS) || status=1; \
 	$(PYTHON) dv/coverage.py --data $(BUILD)/coverage/data --out $(BUILD)/coverage \
-	  --exclude dv/coverage_exclusions.txt || status=1; \
+	  --exclude dv/coverage_exclusions.txt --units $(BRIDGE_UNITS) || status=1; \
 	exit $$status
 
 # every SymbiYosys job in formal/ with all its tasks, one after another. A task that fails,
@@ -124,7 +146,7 @@ formal:
 	done; \
 	exit $$status
 
-elab: elab-full elab-small
+elab: elab-full elab-small elab-feed
 
 elab-full:
 	$(call ELAB,)
@@ -132,11 +154,18 @@ elab-full:
 elab-small:
 	$(call ELAB,$(SMALL))
 
+elab-feed:
+	$(call ELAB,,$(FEED_TOP),$(FEED_F),$(FEED_MACRO_MODELS),$(FEED_MACROS))
+
 model:
 	$(MAKE) -C dv/model
 
 synth:
 	$(SYNTH)
+
+# the feed handler at full size, reports in $(BUILD)/synth-feed
+synth-feed:
+	$(call SYNTH_BLOCK,$(FEED_TOP),$(FEED_F),$(FEED_MACRO_LIBS),$(BUILD)/synth-feed)
 
 # the netlist at GLS_PARAMS runs GLS_TEST in the harness under Verilator, and leaves reset with
 # every control output known in the simulator, from unknown values; both run after a failure

@@ -23,10 +23,11 @@ class Failure(Exception):
     pass
 
 
-def expected_runs():
+def expected_runs(units):
     """Names the coverage files that the unit and harness runs must leave."""
     names = [f"unit_{files.parent.name}_seed{seed}.dat"
-             for files in sorted(UNITS.glob("*/files.f")) for seed in SEEDS]
+             for files in sorted(UNITS.glob("*/files.f")) for seed in SEEDS
+             if not units or files.parent.name in units]
     for line in TESTS.read_text().splitlines():
         words = line.split()
         if not words or words[0].startswith("#"):
@@ -138,10 +139,12 @@ def main():
     parser.add_argument("--data", type=Path, required=True, help="one coverage file a run")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--exclude", type=Path, required=True)
+    parser.add_argument("--units", nargs="*", default=[],
+                        help="the unit testbenches that ran, all of dv/unit if none is given")
     args = parser.parse_args()
 
     args.out.mkdir(parents=True, exist_ok=True)
-    missing = [name for name in expected_runs() if not (args.data / name).is_file()]
+    missing = [name for name in expected_runs(args.units) if not (args.data / name).is_file()]
     if missing:
         raise Failure(f"{len(missing)} runs left no coverage file, first {args.data / missing[0]}")
     files = rtl_files()

@@ -111,68 +111,76 @@ def second_unit(name, args):
             return
 
 
-def refmodel(args):
-    log = args.build / "test" / "refmodel.log"
-    if not Path("dv/refmodel/Makefile").exists():
-        return record("refmodel", "missing", log, "no dv/refmodel/Makefile")
-    code, text = run(["make", "-C", "dv/refmodel", "test"], log, args.build_timeout)
+# reference models and register headers of each block
+MODELS = {"refmodel": Path("dv/refmodel"), "feed_refmodel": Path("dv/feed/refmodel")}
+HEADERS = {"regs_header": Path("sw/bnt_iocb_regs.h"), "feed_regs_header": Path("sw/bnt_feed_regs.h")}
+# top-level harnesses, each with its own build folder and result prefix
+BENCHES = {"tb": Path("dv/tb"), "feed": Path("dv/feed/tb")}
+
+
+def refmodel(name, args):
+    folder = MODELS[name]
+    log = args.build / "test" / f"{name}.log"
+    if not (folder / "Makefile").exists():
+        return record(name, "missing", log, f"no {folder}/Makefile")
+    code, text = run(["make", "-C", str(folder), "test"], log, args.build_timeout)
     counts = RESULT_LINE.findall(text)
-    record("refmodel", verdict(code, text, lambda t: not counts or counts[-1][1] == "0"), log)
+    record(name, verdict(code, text, lambda t: not counts or counts[-1][1] == "0"), log)
 
 
-def regs_header(args):
-    log = args.build / "test" / "regs_header.log"
-    header = Path("sw/bnt_iocb_regs.h")
+def regs_header(name, args):
+    header = HEADERS[name]
+    log = args.build / "test" / f"{name}.log"
     if not header.exists():
-        return record("regs_header", "missing", log, f"no {header}")
-    source = args.build / "test" / "regs_header.c"
+        return record(name, "missing", log, f"no {header}")
+    source = args.build / "test" / f"{name}.c"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_text(f'#include "{header.name}"\n')
     code, text = run(["cc", "-std=c99", "-Wall", "-Wextra", "-Werror", "-fsyntax-only",
                       "-I", str(header.parent), str(source)], log, 60)
-    record("regs_header", verdict(code, text, lambda t: True), log)
+    record(name, verdict(code, text, lambda t: True), log)
 
 
-def harness(args, second=False):
+def harness(bench, args, second=False):
     suffix = SECOND if second else ""
-    log = args.build / "test" / ("tb_sim2.log" if second else "tb.log")
-    if Path("dv/tb/Makefile").exists():
-        cmd = ["make", "-C", "dv/tb", "test"]
-    elif Path("dv/tb/tb.mk").exists():
-        cmd = ["make", "-f", "dv/tb/tb.mk", "test"]
-    else:
-        return record("tb" + suffix, "missing", log, "no dv/tb/Makefile or dv/tb/tb.mk")
+    folder = BENCHES[bench]
+    log = args.build / "test" / (f"{bench}_sim2.log" if second else f"{bench}.log")
+    if not (folder / "Makefile").exists():
+        return record(bench + suffix, "missing", log, f"no {folder}/Makefile")
+    cmd = ["make", "-C", str(folder), "test"]
     if second:
         # its own build folder, with the second simulator's Verilator-compatible command
-        cmd += [f"BUILD={(args.build / 'tb_sim2').resolve()}", f"VERILATOR={args.sim2_verilate}"]
+        cmd += [f"BUILD={(args.build / f'{bench}_sim2').resolve()}",
+                f"VERILATOR={args.sim2_verilate}"]
     elif args.coverage:
-        cmd += [f"BUILD={(args.build / 'tb').resolve()}", f"COVERAGE_DIR={args.coverage.resolve()}"]
+        cmd += [f"BUILD={(args.build / bench).resolve()}",
+                f"COVERAGE_DIR={args.coverage.resolve()}"]
     code, text = run(cmd, log, args.tb_timeout)
     counts = RESULT_LINE.findall(text)
     cases = CASE_LINE.findall(text)
     if code is None or code < 0:
-        return record("tb" + suffix, verdict(code, text, None), log)
+        return record(bench + suffix, verdict(code, text, None), log)
     if not counts:
-        return record("tb" + suffix, "no-result", log, "no 'N passed, M failed' line")
+        return record(bench + suffix, "no-result", log, "no 'N passed, M failed' line")
     passed, failed = map(int, counts[-1])
     if cases and len(cases) != passed + failed:
-        record("tb" + suffix, "fail", log, "per-test lines disagree with the closing line")
+        record(bench + suffix, "fail", log, "per-test lines disagree with the closing line")
     for word, case, run_log in cases:
         # a run with options (t_random --full) keeps them in its name, apart from the plain run
         stem = case.replace("/", "_")
         options = run_log[len(stem):].strip("_") if run_log.startswith(stem) else ""
-        name = f"tb/{case}/{options}" if options else f"tb/{case}"
+        name = f"{bench}/{case}/{options}" if options else f"{bench}/{case}"
         record(name + suffix, "pass" if word == "PASS" else "fail", log)
     if not cases:
         for index in range(passed + failed):
-            record(f"tb/{index + 1}{suffix}", "pass" if index < passed else "fail", log,
+            record(f"{bench}/{index + 1}{suffix}", "pass" if index < passed else "fail", log,
                    "" if index < passed else "harness names no failing test")
     if code != 0 and failed == 0:
-        record("tb" + suffix, "fail", log, f"exit code {code} with no failed test")
+        record(bench + suffix, "fail", log, f"exit code {code} with no failed test")
 
 
-def second_harness(args):
-    harness(args, second=True)
+def second_harness(bench, args):
+    harness(bench, args, second=True)
 
 
 def known_issues(path):
@@ -189,7 +197,8 @@ def main():
     parser = argparse.ArgumentParser(description="Runs the project's tests and closes "
                                      "with 'N passed, M failed'.")
     parser.add_argument("--only", action="append", default=[],
-                        help="groups to run: unit/NAME, refmodel, regs_header, tb (globs)")
+                        help="groups to run: unit/NAME, refmodel, feed_refmodel, regs_header, "
+                        "feed_regs_header, tb, feed (globs)")
     parser.add_argument("--build", type=Path, default=Path("build"))
     parser.add_argument("--known", type=Path, default=Path("dv/known_issues.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -218,9 +227,11 @@ def main():
 
     units = [p.parent.name for p in sorted(Path("dv/unit").glob("*/files.f"))]
     groups = {f"unit/{name}": (unit, name) for name in units}
-    groups.update({"refmodel": (refmodel,), "regs_header": (regs_header,), "tb": (harness,)})
+    groups.update({name: (refmodel, name) for name in MODELS})
+    groups.update({name: (regs_header, name) for name in HEADERS})
+    groups.update({bench: (harness, bench) for bench in BENCHES})
     if args.sim2_verilate:
-        groups[f"tb{SECOND}"] = (second_harness,)
+        groups.update({f"{bench}{SECOND}": (second_harness, bench) for bench in BENCHES})
     if args.sim2_unit:
         groups.update({f"unit/{name}{SECOND}": (second_unit, name) for name in units})
     chosen = [g for g in groups if not args.only or any(fnmatch.fnmatch(g, p) for p in args.only)]
