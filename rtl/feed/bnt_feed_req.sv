@@ -166,9 +166,13 @@ module bnt_feed_req
     end
   end
 
+  // one register a channel, written by compare, because a written index would make synthesis
+  // take the 32 requests for a RAM
   always_ff @(posedge i_clk) begin
-    if (i_req_valid) begin
-      last_req_r[i_req.ch] <= i_req;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_req_valid && (i_req.ch == CH_W'(c))) begin
+        last_req_r[c] <= i_req;
+      end
     end
   end
 
