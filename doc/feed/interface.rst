@@ -430,15 +430,18 @@ Every taken packet of a line raises that line's L for the channel to N, or to S 
 or end packet. A retransmission is decided by the same table in RUN, WAIT and RECOVER, but it
 never raises L and is never held. Heartbeat and end packets are never held or forwarded
 (CONTROL). An end packet also stores the session's end, its S. Once E reaches the session's end,
-by whichever decision moves E there, an end record is sent after the record that moved E, and
-the channel goes to ENDED. An end packet decided when E already equals its S sends the end
+by whichever decision moves E there, an end record is sent after the record that moved E, at
+the channel's next re-examination, and the channel goes to ENDED. Packets of the channel decided
+in between are decided as in RUN. An end packet decided when E already equals its S sends the end
 record at once. A retransmission with count 0 or 0xFFFF is counted as CONTROL and has no other
 effect. A retransmission that reaches a channel in ARMED is dropped (DUPLICATE) and sets neither
 the session nor E.
 
 A line delivers one channel's packets in order, so each list is in sequence order and a line
 that is past E can no longer fill the gap that starts at E. When E moves while the channel has
-held packets, a re-examination of the channel is made pending. A re-examination handles one list
+held packets, has a line past the new E or has a stored session end, a re-examination of the
+channel is made pending, so a gap that is definite right after a forward is requested at the
+next event of the channel. A re-examination handles one list
 head per event, line A's head when it starts at or below E and line B's otherwise. It frees a
 head that ends at or below E (DUPLICATE) or forwards a head that covers E, and the
 re-examination stays pending. The re-examination that finds every remaining head starting above
@@ -469,9 +472,10 @@ takes at most one gap decision, and the first of these rules that applies decide
 
 In RECOVER the request is repeated after every RETX_TIMEOUT cycles without an advance of E, up
 to RETX_RETRIES repeats, and the gap is reported at the timeout after the last. A report sends a
-gap record for [E, G), and E becomes G. The channel then goes to WAIT when a line is still past
-E and to RUN otherwise, also from RECOVER, and a re-examination is made pending if packets are
-held.
+gap record for [E, G), and E becomes G. The channel then goes to WAIT, also from RECOVER, with
+the window restarted and a re-examination pending, which leaves it in WAIT while a line is past
+E and puts it in RUN otherwise. CH_STATUS can therefore show WAIT for a few cycles with no line
+past E.
 
 The skew window, the retransmission timeout and the retry count restart at every decision that
 moves E: a data record from a line or a retransmission, a forwarded held head, or a gap record.
