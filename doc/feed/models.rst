@@ -175,8 +175,8 @@ modes, Decisions and Gap rules, and the architecture in its section Sequencer.
 - An event takes at most one gap decision. After a gap record the channel goes to WAIT
   (a line still past E, the window restarted) or RUN, and if packets are held a
   re-examination is made pending, so a report leaves RECOVER. The design goes to WAIT with a
-  re-examination pending in every case and takes RUN at that re-examination, which the
-  model's pick, free to skip cycles, covers as a delay.
+  re-examination pending in every case and takes RUN at that re-examination. The models do
+  not follow this path, which was settled after they were run.
 - The hold limit is checked in the gap rules before the definite gap, so held cells
   over CH_HOLD_LIMIT report the gap in RUN, WAIT and RECOVER, whether or not
   retransmission is enabled.
