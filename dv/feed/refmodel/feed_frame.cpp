@@ -396,21 +396,21 @@ Parsed parse_frame(const Bytes& bytes, bool tuser) {
 
   if (tuser) return drop(LineCounter::err_tuser);
 
+  // bytes past the frame's end read as zero up to the end of the largest header
+  Bytes view(bytes);
+  const size_t headers = kEthBytes + kTagBytes + 60 + kUdpBytes + kMoldBytes;
+  if (view.size() < headers) view.resize(headers, 0);
+
   // ethertype after at most one tag
-  if (n < kEthBytes) return drop(LineCounter::err_proto);
-  uint16_t ether = get16(&bytes[12]);
+  uint16_t ether = get16(&view[12]);
   size_t h = kEthBytes;
   if (ether == kEtherVlan) {
-    if (n < kEthBytes + kTagBytes) return drop(LineCounter::err_proto);
-    ether = get16(&bytes[16]);
+    ether = get16(&view[16]);
     h += kTagBytes;
   }
   parsed.h = static_cast<unsigned>(h);
   if (ether != kEtherIpv4) return drop(LineCounter::err_proto);
-
-  // a header cut by the frame's end is a length fault
-  if (n < h + 20) return drop(LineCounter::err_length);
-  const uint8_t* ip = &bytes[h];
+  const uint8_t* ip = &view[h];
   if (ip[9] != kProtoUdp) return drop(LineCounter::err_proto);
 
   // ipv4 header
@@ -419,7 +419,6 @@ Parsed parse_frame(const Bytes& bytes, bool tuser) {
   parsed.ihl = ihl;
   if (version != 4 || ihl < 5) return drop(LineCounter::err_ipv4);
   const size_t ip_bytes = 4 * ihl;
-  if (n < h + ip_bytes) return drop(LineCounter::err_length);
   if (ones_sum(ip, ip_bytes) != 0xffff) return drop(LineCounter::err_ipv4);
 
   // fragments

@@ -331,6 +331,7 @@ void Model::turn_off(unsigned channel) {
   if (ch.mode == Mode::off) return;
   bool freed = ch.held[0].size() + ch.held[1].size() > 0;
   free_held(channel, LineCounter::drain);
+  ch.epoch++;
   if (freed) irq_status_ |= kIrqDrained;
   ch.mode = Mode::off;
   ch.retries = 0;
@@ -382,8 +383,12 @@ int64_t Model::frame(unsigned line, const Frame& frame, uint64_t last_beat) {
   FrameResult result;
   result.line = line;
   results_.push_back(result);
-  uint64_t at = std::max(last_beat + options_.latency, now_);
-  pending_.emplace(std::make_pair(at, line), Arrival{line, frame, id});
+  Arrival arrival;
+  arrival.line = line;
+  arrival.frame = frame;
+  arrival.id = id;
+  arrival.decide_at = std::max(last_beat + options_.latency, now_);
+  pending_.emplace(std::make_pair(std::max(last_beat, now_), line), std::move(arrival));
   return id;
 }
 
@@ -419,7 +424,11 @@ void Model::step(uint64_t until) {
       Arrival next = std::move(pending_.begin()->second);
       pending_.erase(pending_.begin());
       now_ = std::max(now_, arrival);
-      arrive(next);
+      if (next.matched) {
+        arrive(next);
+      } else {
+        match(next);
+      }
     } else if (timer != kNever && timer <= until) {
       now_ = std::max(now_, timer);
       expire(timer_channel);
@@ -432,7 +441,7 @@ void Model::step(uint64_t until) {
 
 // arrivals
 
-void Model::arrive(const Arrival& arrival) {
+void Model::match(Arrival& arrival) {
   const unsigned line = arrival.line;
   const int64_t id = arrival.id;
   FrameResult& result = results_[static_cast<size_t>(id)];
@@ -464,11 +473,38 @@ void Model::arrive(const Arrival& arrival) {
     outcome(id, line, LineCounter::err_channel);
     return;
   }
-  const unsigned c = static_cast<unsigned>(matched);
-  Channel& ch = channels_[c];
   result.channel = matched;
   result.retx = retx;
   if (retx) count(line, LineCounter::retx);
+
+  arrival.matched = true;
+  arrival.parsed = std::move(parsed);
+  arrival.channel = static_cast<unsigned>(matched);
+  arrival.retx = retx;
+  arrival.epoch = channels_[arrival.channel].epoch;
+  arrival.frame.bytes.clear();
+  pending_.emplace(std::make_pair(arrival.decide_at, line), std::move(arrival));
+}
+
+void Model::arrive(Arrival& arrival) {
+  const unsigned line = arrival.line;
+  const int64_t id = arrival.id;
+  const unsigned c = arrival.channel;
+  const bool retx = arrival.retx;
+  Parsed& parsed = arrival.parsed;
+  Channel& ch = channels_[c];
+  results_[static_cast<size_t>(id)].cycle = now_;
+  const bool data = parsed.count != kCountHeartbeat && parsed.count != kCountEnd;
+
+  // turned off, or ended, since the match
+  if (ch.epoch != arrival.epoch || ch.mode == Mode::off) {
+    outcome(id, line, LineCounter::drain);
+    return;
+  }
+  if (ch.mode == Mode::ended) {
+    outcome(id, line, data ? LineCounter::duplicate : LineCounter::control);
+    return;
+  }
 
   // session
   if (ch.mode != Mode::armed && parsed.session != ch.session) {
@@ -476,7 +512,6 @@ void Model::arrive(const Arrival& arrival) {
     return;
   }
 
-  const bool data = parsed.count != kCountHeartbeat && parsed.count != kCountEnd;
   const uint64_t s = parsed.seq;
   const uint64_t n = data ? s + parsed.count : s;
   const unsigned cells = cells_for(parsed.payload.size());
@@ -585,25 +620,25 @@ void Model::check_end(unsigned channel) {
 bool Model::reexamine(unsigned channel) {
   Channel& ch = channels_[channel];
   bool moved = false;
-  bool progress = true;
-  while (progress && ch.mode != Mode::ended) {
-    progress = false;
-    for (unsigned line = 0; line < kNumLines && ch.mode != Mode::ended; line++) {
-      if (ch.held[line].empty()) continue;
-      const Held& head = ch.held[line].front();
-      if (head.s > ch.e) continue;
-      Held taken = std::move(ch.held[line].front());
-      ch.held[line].pop_front();
-      bank_cells_[line] -= taken.cells;
-      hold_used_[line]--;
-      ch.held_cells -= taken.cells;
-      if (taken.n <= ch.e) {
-        outcome(taken.frame, line, LineCounter::duplicate);
-      } else {
-        forward(channel, line, false, taken.s, taken.count, taken.payload, taken.frame);
-        moved = true;
-      }
-      progress = true;
+  auto ready = [&](unsigned line) { return !ch.held[line].empty() && ch.held[line].front().s <= ch.e; };
+
+  // line A's head whenever it starts at or below E
+  while (ch.mode != Mode::ended) {
+    unsigned line = 0;
+    if (!ready(0)) {
+      if (!ready(1)) break;
+      line = 1;
+    }
+    Held taken = std::move(ch.held[line].front());
+    ch.held[line].pop_front();
+    bank_cells_[line] -= taken.cells;
+    hold_used_[line]--;
+    ch.held_cells -= taken.cells;
+    if (taken.n <= ch.e) {
+      outcome(taken.frame, line, LineCounter::duplicate);
+    } else {
+      forward(channel, line, false, taken.s, taken.count, taken.payload, taken.frame);
+      moved = true;
     }
   }
   return moved;

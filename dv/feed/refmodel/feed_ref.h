@@ -16,9 +16,11 @@
 // of its last beat, move time on with run_until(), then read records(), requests() and counter().
 // where the order is free the model takes this one: within a cycle, register writes, arrivals of
 // line A, arrivals of line B, then timer expiries from channel 0 up. a re-examination runs to its
-// end right after the event that made it pending, taking line A's head before line B's. channel
-// match, session check and decision all fall in the decision cycle, so a frame decided within a
-// few cycles of a CH_CTRL write can differ from the block (ERR_CHANNEL against DRAIN).
+// end right after the event that made it pending, taking line A's head while it starts at or
+// below E and line B's otherwise. the channel match falls in the cycle of the frame's last beat,
+// and the session check and decision in the decision cycle; the block matches a frame somewhere
+// between its first beat and its decision, so a frame around a CH_CTRL write or the end of its
+// channel can differ from the block (ERR_CHANNEL against DRAIN, DUPLICATE or CONTROL).
 
 namespace feed_ref {
 
@@ -221,16 +223,26 @@ private:
     unsigned held_cells = 0;
     unsigned retries = 0;
     std::optional<uint64_t> deadline;
+    // turnings off, so that a frame matched before one is drained
+    uint64_t epoch = 0;
   };
 
   struct Arrival {
     unsigned line = 0;
     Frame frame;
     int64_t id = -1;
+    // matched at the last beat, decided at decide_at
+    bool matched = false;
+    uint64_t decide_at = 0;
+    Parsed parsed;
+    unsigned channel = 0;
+    bool retx = false;
+    uint64_t epoch = 0;
   };
 
   void step(uint64_t until);
-  void arrive(const Arrival& arrival);
+  void match(Arrival& arrival);
+  void arrive(Arrival& arrival);
   void expire(unsigned channel);
   void settle(unsigned channel, bool advanced);
   bool reexamine(unsigned channel);

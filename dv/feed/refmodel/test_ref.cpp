@@ -171,6 +171,23 @@ void frame_tests() {
     expect("parse_priority", ok);
   }
 
+  // bytes past a frame's end read as zero: cut before the protocol byte, inside the addresses, and
+  // after the headers
+  {
+    FrameSpec spec = data_spec(group, session, 10, {Bytes(20, 1)});
+    Frame frame = build_frame(spec);
+    Bytes before_protocol(frame.bytes.begin(), frame.bytes.begin() + 14 + 9);
+    Bytes in_addresses(frame.bytes.begin(), frame.bytes.begin() + 14 + 14);
+    Bytes after_headers(frame.bytes.begin(), frame.bytes.begin() + 14 + 20 + 8 + 20 + 4);
+    Bytes tag_only(frame.bytes.begin(), frame.bytes.begin() + 12);
+    tag_only.push_back(0x81);
+    tag_only.push_back(0x00);
+    expect("parse_cut_zero_bytes", parse_frame(before_protocol).outcome == LineCounter::err_proto &&
+                                       parse_frame(in_addresses).outcome == LineCounter::err_ipv4 &&
+                                       parse_frame(after_headers).outcome == LineCounter::err_length &&
+                                       parse_frame(tag_only).outcome == LineCounter::err_proto);
+  }
+
   // request: OWN_IP 10.0.0.2, server 10.1.1.1, sum 0xda45 and checksum 0x25ba
   {
     Request request;
@@ -509,6 +526,45 @@ void sequencing_tests() {
     t.send(1, 1, 100, 2, 20);
     t.model.run_until(1000);
     expect_records("skip_reexamined", t, 1, {data_text(1, 1, 100, 2, 0), data_text(1, 0, 101, 3, 1)});
+  }
+
+  // after the gap report, line A's head is taken while it starts at or below E, even where line
+  // B's head starts at E too
+  {
+    Bench t;
+    t.open(0);
+    t.send(0, 0, 101, 2, 10);
+    t.send(0, 0, 103, 2, 14);
+    t.send(1, 0, 103, 2, 18);
+    t.model.run_until(1000);
+    expect_records("reexamine_line_a_first", t, 0,
+                   {gap_text(0, 100, 101), data_text(0, 0, 101, 2, 0), data_text(0, 0, 103, 2, 0)});
+    expect_counters("reexamine_line_a_first_counters", t,
+                    {{"A.FRAMES", 2}, {"A.RECORD", 2}, {"B.FRAMES", 1}, {"B.DUPLICATE", 1}, {"REC_DATA", 2},
+                     {"REC_GAP", 1}, {"MSG_LOST", 1}});
+  }
+
+  // frames matched before their channel ended and decided after it, and frames matched before
+  // their channel was turned off
+  {
+    Bench t;
+    t.open(0);
+    t.open(1);
+    t.send(0, 0, 100, 2, 10);
+    t.end(0, 0, 102, 20);
+    t.send(1, 0, 100, 3, 22);
+    t.heartbeat(1, 0, 103, 23);
+    t.send(0, 0, 102, 1, 30);
+    t.send(0, 1, 100, 2, 40);
+    t.heartbeat(1, 1, 102, 41);
+    t.model.set_ctrl(1, false, false, false, 42);
+    t.send(0, 1, 102, 2, 50);
+    t.model.run_until(1000);
+    expect_records("decided_after_end", t, 0, {data_text(0, 0, 100, 2, 0), end_text(0, 102)});
+    expect_counters("decided_after_end_counters", t,
+                    {{"A.FRAMES", 5}, {"A.RECORD", 1}, {"A.CONTROL", 1}, {"A.ERR_CHANNEL", 2}, {"A.DRAIN", 1},
+                     {"B.FRAMES", 3}, {"B.CONTROL", 1}, {"B.DUPLICATE", 1}, {"B.DRAIN", 1}, {"REC_DATA", 1},
+                     {"REC_END", 1}});
   }
 
   // a heartbeat shows the gap; the window ends at 24 + 50

@@ -2,11 +2,18 @@
 
 namespace feedtb {
 
+namespace {
+
+const char* line_names[kLineCounters] = {
+    "FRAMES",     "RECORD",      "CONTROL",     "DUPLICATE", "ERR_TUSER", "ERR_LENGTH",
+    "ERR_IPV4",   "ERR_PROTO",   "ERR_FRAG",    "ERR_CHANNEL", "ERR_SESSION", "OVF_CELLS",
+    "OVF_HOLD",   "DRAIN",       "RESYNC",      "RETX"};
+
+}  // namespace
+
+const char* outcome_name(int index) { return index >= 0 && index < kLineCounters ? line_names[index] : "?"; }
+
 const char* counter_name(int k) {
-  static const char* line_names[kLineCounters] = {
-      "FRAMES",     "RECORD",      "CONTROL",     "DUPLICATE", "ERR_TUSER", "ERR_LENGTH",
-      "ERR_IPV4",   "ERR_PROTO",   "ERR_FRAG",    "ERR_CHANNEL", "ERR_SESSION", "OVF_CELLS",
-      "OVF_HOLD",   "DRAIN",       "RESYNC",      "RETX"};
   static const char* global_names[kGlobalCounters] = {"REC_DATA", "REC_GAP",      "REC_END",   "MSG_LOST",
                                                       "REQUESTS", "RETX_TIMEOUT", "REC_STALL", "SEQ_STALL"};
   static char text[kNumCounters][24];

@@ -62,6 +62,9 @@ constexpr uint32_t kChStatus = 0x30;
 constexpr uint32_t kChELo = 0x34;
 constexpr uint32_t kChEHi = 0x38;
 
+// cycles within which a CH_CTRL write shows in CH_STATUS
+constexpr int kCtrlSettle = 8;
+
 constexpr uint32_t kChEnable = 1u << 0;
 constexpr uint32_t kChLearn = 1u << 1;
 constexpr uint32_t kChRetx = 1u << 2;
@@ -114,6 +117,8 @@ inline int line_counter(int line, int index) { return kLineCounters * line + ind
 inline int global_counter(int index) { return 2 * kLineCounters + index; }
 
 const char* counter_name(int k);
+// a line counter's name without its line
+const char* outcome_name(int index);
 const char* mode_name(int mode);
 
 // wire time of one frame in 1e-5 cycles: (F + 24) x 8 x 425 / 100,000 cycles

@@ -15,6 +15,8 @@ Env::Env(const RunOptions& options)
       options_(options) {
   apb.observer = [this](uint64_t cycle, const ApbOp& op, uint32_t, bool) {
     if (op.write) model.write(op.addr, op.data, cycle);
+    if (op.write && log.verbose())
+      log.info("%llu apb write 0x%03x 0x%08x", static_cast<unsigned long long>(cycle), op.addr, op.data);
   };
   for (int l = 0; l < kNumLines; l++) {
     lines[l].on_start = [this](const TxFrame& frame, uint64_t cycle) { frame_started(frame, cycle); };
@@ -24,10 +26,20 @@ Env::Env(const RunOptions& options)
       model.resync(static_cast<unsigned>(l));
     };
   }
-  records.on_packet = [this](const Packet& packet) { checker.take(packet); };
+  records.on_packet = [this](const Packet& packet) {
+    checker.take(packet);
+    if (log.verbose()) {
+      fr::Record record;
+      fr::parse_record(library_beats(packet), record);
+      log.info("%llu record %s", static_cast<unsigned long long>(packet.first_cycle), fr::describe(record).c_str());
+    }
+  };
   requests.on_packet = [this](const Packet& packet) {
     ledger.requests++;
     server.take(packet);
+    if (log.verbose() && !server.seen.empty())
+      log.info("%llu request channel %d first %llu count %u", static_cast<unsigned long long>(packet.first_cycle),
+               server.seen.back().channel, static_cast<unsigned long long>(server.seen.back().first), server.seen.back().count);
   };
   server.send = [this](int line, const PacketPlan& plan, uint64_t not_before) { send(line, plan, not_before, true); };
 
@@ -242,6 +254,9 @@ void Env::enable(int channel, bool learn, bool retx) {
   c.retx = retx;
   program_channel(channel);
   write_ctrl(channel);
+
+  // a frame matched before the write shows in CH_STATUS may still find the channel off
+  step(kCtrlSettle);
   if (learn) {
     checker.arm_learn(channel, c.session);
   } else {
@@ -329,11 +344,18 @@ void Env::frame_ended(const TxFrame& frame, uint64_t cycle, bool counted) {
   sent.done = true;
   sent.counted = counted;
   sent.last_cycle = cycle;
+  if (log.verbose()) {
+    const PacketPlan& plan = sent.plan;
+    log.info("%llu line %c frame %d %s: first beat %llu, channel %d%s seq %llu count %u, outcome %s",
+             static_cast<unsigned long long>(cycle), "AB"[sent.line], frame.tag, counted ? "ends" : "discarded", static_cast<unsigned long long>(sent.first_cycle),
+             plan.channel, plan.retx ? " retransmission" : "", static_cast<unsigned long long>(plan.seq), plan.count,
+             plan.noise ? "noise" : outcome_name(sent.header.outcome));
+  }
   if (counted) {
     fr::Frame copy;
     copy.bytes = frame.bytes;
     copy.tuser = frame.tuser;
-    model.frame(static_cast<unsigned>(sent.line), copy, cycle);
+    sent.model_frame = model.frame(static_cast<unsigned>(sent.line), copy, cycle);
     account(sent);
     if (sent.header.outcome == kRecord && sent.plan.fault == fr::Fault::none && !sent.plan.noise) {
       checker.sent(sent);
@@ -394,7 +416,10 @@ bool Env::wait_idle(uint64_t limit) {
   if (!run_until([this] { return lines_idle(); }, limit, "lines idle")) return false;
   const uint32_t all_cells = kCellsPerBank | kCellsPerBank << 16;
   const uint32_t all_holds = kHoldDescriptors | kHoldDescriptors << 16;
-  while (cycle_ - begin < limit) {
+
+  // the limit runs from the last record, because answers that fill a long gap a part at a time
+  // restart the timeout and the retry count
+  while (cycle_ - std::max(begin, records.last_beat_cycle()) < limit) {
     step(128);
     if (records.mid_packet() || cycle_ - records.last_beat_cycle() < 128) continue;
     if (apb_read(kRegFreeCells) != all_cells || apb_read(kRegHoldFree) != all_holds) continue;
@@ -443,14 +468,23 @@ void Env::finish() {
       check(line_counter(l, i), ledger.line[l][i], "faulty frames sent");
     check(line_counter(l, kRecord), checker.records_from[l], "data records from the line");
     if (accounting.channels_static) {
-      for (int i : {kErrChannel, kErrSession, kControl, kRetx})
+      for (int i : {kErrChannel, kErrSession, kRetx})
         check(line_counter(l, i), ledger.line[l][i], "frames of the channel table");
-      uint64_t rest = counters[line_counter(l, kDuplicate)] + counters[line_counter(l, kOvfCells)] +
+
+      // a heartbeat or end packet needs an arrival slot, so it can end as OVF_CELLS
+      uint64_t control = counters[line_counter(l, kControl)];
+      uint64_t ovf_cells = counters[line_counter(l, kOvfCells)];
+      uint64_t sent_control = ledger.line[l][kControl];
+      if (control > sent_control || control + ovf_cells < sent_control)
+        log.error(cycle_, "counters", "%s is %llu, expected %llu less up to %llu of OVF_CELLS (frames of the channel table)",
+                  counter_name(line_counter(l, kControl)), static_cast<unsigned long long>(control),
+                  static_cast<unsigned long long>(sent_control), static_cast<unsigned long long>(ovf_cells));
+      uint64_t rest = control + counters[line_counter(l, kDuplicate)] + ovf_cells +
                       counters[line_counter(l, kOvfHold)] + counters[line_counter(l, kDrain)];
       uint64_t taken = ledger.taken[l] >= checker.records_from[l] ? ledger.taken[l] - checker.records_from[l] : 0;
-      if (rest != taken)
-        log.error(cycle_, "counters", "line %c: DUPLICATE + OVF_CELLS + OVF_HOLD + DRAIN is %llu, expected %llu",
-                  "AB"[l], static_cast<unsigned long long>(rest), static_cast<unsigned long long>(taken));
+      if (rest != taken + sent_control)
+        log.error(cycle_, "counters", "line %c: CONTROL + DUPLICATE + OVF_CELLS + OVF_HOLD + DRAIN is %llu, expected %llu",
+                  "AB"[l], static_cast<unsigned long long>(rest), static_cast<unsigned long long>(taken + sent_control));
     }
   }
   check(global_counter(kRecData), checker.data_records, "data records seen");
@@ -515,16 +549,34 @@ void Env::check_model() {
 
 void Env::compare_model(const Counters& counters) {
   model.run_until(cycle_);
+  if (log.verbose()) {
+    for (const SentFrame& sent : frames) {
+      if (sent.model_frame < 0) continue;
+      const fr::FrameResult& result = model.result(sent.model_frame);
+      log.info("model: frame %lld line %c decided %llu as %s", static_cast<long long>(&sent - frames.data()), "AB"[sent.line],
+               static_cast<unsigned long long>(result.cycle),
+               result.outcome == fr::LineCounter::count ? "held" : outcome_name(static_cast<int>(result.outcome)));
+    }
+  }
   if (accounting.model_unless_overflow &&
       counters[line_counter(0, kOvfCells)] + counters[line_counter(1, kOvfCells)] > 0) {
     log.info("frames dropped for want of cells, so the reference model is not compared");
     return;
   }
+
+  // the model decides every frame a fixed time after its last beat, but a sequencer held by a
+  // full record queue lets both copies of a packet wait, and which is decided first is free
+  bool lines_free = accounting.model_lines_free;
+  if (!lines_free && counters[global_counter(kSeqStall)] > 0) {
+    lines_free = true;
+    log.info("the sequencer was held for %llu cycles, so a record's line is not compared with the reference model",
+             static_cast<unsigned long long>(counters[global_counter(kSeqStall)]));
+  }
   if (accounting.model_counters) {
     for (int k = 0; k < kNumCounters; k++) {
       if (!fr::Model::counter_modelled(static_cast<unsigned>(k))) continue;
       int index = k % kLineCounters;
-      if (accounting.model_lines_free && k < 2 * kLineCounters && (index == kRecord || index == kDuplicate)) {
+      if (lines_free && k < 2 * kLineCounters && (index == kRecord || index == kDuplicate)) {
         if (k >= kLineCounters) continue;
         uint64_t seen = counters[k] + counters[k + kLineCounters];
         uint64_t want = model.counter(static_cast<unsigned>(k)) + model.counter(static_cast<unsigned>(k + kLineCounters));
@@ -549,7 +601,7 @@ void Env::compare_model(const Counters& counters) {
       fr::Record want = expected[i].record;
       want.payload.clear();
       fr::Record got = seen[i];
-      if (accounting.model_lines_free) {
+      if (lines_free) {
         want.source &= 2;
         got.source &= 2;
       }

@@ -69,6 +69,7 @@ struct SentFrame {
   bool started = false;
   bool done = false;
   bool counted = false;
+  int64_t model_frame = -1;
 };
 
 }  // namespace feedtb
