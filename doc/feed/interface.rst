@@ -493,7 +493,10 @@ RETX_RETRIES + 1 when CH_CTRL.RETX is set and 0 when it is clear. The constant 2
 cycles for a full record queue ahead of the gap record to leave (8 records of at most 24
 beats, at one beat a cycle) and 64 cycles for the expiry to be picked and decided and for the
 header beat to be formed. Where the channel's held cells exceed CH_HOLD_LIMIT, the bound is
-256 cycles from the arrival of the packet that took them over the limit.
+256 cycles from the arrival of the packet that took them over the limit. The bound is for one
+E. A gap longer than RETX_MAX_COUNT that the server answers in parts moves E at every answer,
+which restarts the timeout and the retry count, so such a gap has a bound for each part and
+none for the whole.
 
 Skew
 ----
@@ -604,7 +607,8 @@ headers is ERR_LENGTH.
        after its channel ended
      - DUPLICATE
      - dropped
-   * - no cells or no arrival slot for the frame
+   * - no cells or no arrival slot for the frame (heartbeat and end packets need an arrival
+       slot too)
      - OVF_CELLS
      - dropped, handled as a loss
    * - hold store of the line full
@@ -712,8 +716,10 @@ Where requests meet
    * - A cell is written and a record reads the same sub-bank in one cycle
      - The write goes first and the read waits. A record never carries a cell before its
        write.
-   * - An APB write to a channel's settings in the cycle a frame of it is matched
-     - The frame sees the old or the new setting, which one is free.
+   * - An APB write to a channel's settings, CH_CTRL included, within 8 cycles before a frame
+       of it is matched
+     - The frame sees the old or the new setting, which one is free. A frame of a channel
+       being armed can therefore be counted ERR_CHANNEL.
    * - The receive pipeline and the sequencer count on one line counter in one cycle
      - Both are counted.
    * - CNT_CLR is written within two cycles of a counter event
