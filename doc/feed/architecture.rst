@@ -484,9 +484,14 @@ header beat's handshake, MSG_LOST with the gap's lost count with REC_GAP, and RE
 cycle with o_rec_tvalid high and i_rec_tready low.
 
 An in-order packet's header beat must leave within 8 cycles of its last input beat when the
-block is otherwise idle. The path is the arrival push, the arrival FIFO, the sequencer
-pipeline, the record queue and the header beat. Its split between the units is left to their
-designs.
+block is otherwise idle. The receive unit pushes the arrival in the cycle of the frame's last
+cell write, 3 cycles after the last beat (4 for a one-beat frame and for a frame whose last beat
+starts a cell), and offers it in the same cycle, because an empty arrival FIFO is bypassed. The
+sequencer takes it, decides in the next cycle and offers the record 3 cycles after taking it.
+An empty record queue is bypassed as well, so the header beat is presented in the cycle after
+the record push. The harness measures 8 cycles at worst (t_latency). The sequencer cannot take
+an arrival before the frame's last cell write, and the reader's first read of the packet comes
+at least 3 cycles later, after the write queue has written the cell.
 
 Request unit
 ============
