@@ -489,7 +489,7 @@ cell write, 3 cycles after the last beat (4 for a one-beat frame and for a frame
 starts a cell), and offers it in the same cycle, because an empty arrival FIFO is bypassed. The
 sequencer takes it, decides in the next cycle and offers the record 3 cycles after taking it.
 An empty record queue is bypassed as well, so the header beat is presented in the cycle after
-the record push. The harness measures 8 cycles at worst (t_latency). The sequencer cannot take
+the record push. The sequencer cannot take
 an arrival before the frame's last cell write, and the reader's first read of the packet comes
 at least 3 cycles later, after the write queue has written the cell.
 
