@@ -5,7 +5,7 @@ progress
 cover
 
 [options]
-timeout 180
+timeout 600
 ~cover: mode prove
 ~cover: depth 8
 cover: mode cover

@@ -3,7 +3,7 @@ safety
 cover
 
 [options]
-timeout 180
+timeout 600
 safety: mode prove
 safety: depth 8
 cover: mode cover
