@@ -7,9 +7,12 @@ LOGS=${LOGS:-$here/../../build/tb/logs}
 JOBS=${JOBS:-$(nproc)}
 LIMIT=${LIMIT:-900}
 COVERAGE_DIR=${COVERAGE_DIR:-}
-list=$here/tests.list
+# another harness passes the folder of its lists and the prefix of its coverage files
+LIST_DIR=${LIST_DIR:-$here}
+COVER_PREFIX=${COVER_PREFIX:-tb}
+list=$LIST_DIR/tests.list
 if [ "${1:-}" = "--full" ]; then
-  list=$here/tests_full.list
+  list=$LIST_DIR/tests_full.list
 fi
 
 if [ ! -x "$BIN" ]; then
@@ -26,7 +29,7 @@ run_one() {
   local log="$LOGS/$run.log"
   local coverage=()
   if [ -n "$COVERAGE_DIR" ]; then
-    coverage=("+verilator+coverage+file+$COVERAGE_DIR/tb_$run.dat")
+    coverage=("+verilator+coverage+file+$COVERAGE_DIR/${COVER_PREFIX}_$run.dat")
   fi
   timeout "$LIMIT" "$BIN" --test "$name" --seed "$seed" "$@" "${coverage[@]}" > "$log" 2>&1
   local code=$?
@@ -44,7 +47,7 @@ run_one() {
   echo "$line, log $log"
 }
 export -f run_one
-export BIN LOGS LIMIT COVERAGE_DIR
+export BIN LOGS LIMIT COVERAGE_DIR COVER_PREFIX
 
 results=$(grep -vE '^\s*(#|$)' "$list" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _)
 printf '%s\n' "$results" | sort

@@ -51,7 +51,9 @@ $(BIN): $(RTL_FILES) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) $
 
 # the default list, in parallel, closing with "N passed, M failed"; a build that fails is one
 # failed run
-RUN := BIN=$(BIN) LOGS=$(BUILD)/logs JOBS=$(JOBS) COVERAGE_DIR=$(COVERAGE_DIR) $(HERE)/run_tests.sh
+# the bridge harness's runner, with this harness's lists and a longer limit a run
+RUN := BIN=$(BIN) LOGS=$(BUILD)/logs JOBS=$(JOBS) COVERAGE_DIR=$(COVERAGE_DIR) LIMIT=1200 \
+  LIST_DIR=$(HERE) COVER_PREFIX=feedtb $(REPO)/dv/tb/run_tests.sh
 BUILT := $(MAKE) --no-print-directory build || { echo "FAIL build: see $(BUILD)/build.log"; echo "0 passed, 1 failed"; exit 1; }
 
 test:
