@@ -1,5 +1,11 @@
 # Benitoite-IOCB
 
+This repository holds two blocks of the host side of a trading NIC, each usable alone: the
+I/O-coherent bridge `bnt_iocb` and the market-data feed handler `bnt_feed`. They share the
+clock, the library modules of `rtl/` (FIFO, round-robin arbiter, RAM wrappers) and the build.
+The feed handler is described under [Feed handler](#feed-handler). Documents, layout and
+building cover both blocks, and the other sections are the bridge's.
+
 Benitoite-IOCB (`bnt_iocb`) is a 512-bit I/O-coherent bridge for the host side of a NIC. Two
 receive pipes write over AXI4. Every write is split into 64-byte lines, and every line takes
 one of 128 trackers that asks the host's coherent port for ownership as soon as the line's
@@ -9,8 +15,9 @@ line can be written as a stash request into a chosen core's L2, cut through from
 when its ownership is already held. Snoops are looked up in a CAM port of their own and are
 answered in a fixed three cycles. Registers are on APB.
 
-This is release 1.0 of the block, tagged `v1.0`. What it still misses is listed under
-[Known issues](#known-issues).
+The bridge has every feature of its specification (release 1.0). Since that release, its commit
+select reads registered ready vectors and a starved line commits in the cycle after its grant,
+for timing. What it still misses is listed under [Known issues](#known-issues).
 
 ```
                  +---------------------------- bnt_iocb -----------------------------+
@@ -46,6 +53,98 @@ This is release 1.0 of the block, tagged `v1.0`. What it still misses is listed 
 - APB registers with stash steering windows, 64-bit event counters and interrupts. The C
   header is [sw/bnt_iocb_regs.h](sw/bnt_iocb_regs.h).
 
+## Feed handler
+
+The feed handler (`bnt_feed`) takes the A and B copies of an exchange's market-data feed from
+two 100GbE receive MACs, parses each frame down to its MoldUDP64 header, keeps one copy of
+every message, holds packets that arrive ahead of a gap until the other line fills it, asks a
+retransmission server for what both lines lost, and gives the host one in-order stream of
+records per channel. A gap that cannot be filled within its time and buffer limits is reported
+by a gap record, and delivery goes on. It runs on the bridge's clock and reset and shares only
+the library modules with it. The block is in development and not released: its RTL is complete
+and runs end to end in the harness, and the work still open is listed under
+[Feed handler known issues](#feed-handler-known-issues).
+
+```
+                  +------------------------------ bnt_feed ------------------------------+
+  line A -------->| bnt_feed_rx A --cells--> bnt_feed_buf <--reads-- bnt_feed_out ------->|--> records
+  (no ready)      |  parse, checks,          2 banks x 2 sub-banks     header beat,       |
+                  |  match, admission,       of 256 cells, links,      payload, tkeep     |
+  line B -------->| bnt_feed_rx B            reader, walker                 ^             |
+                  |      |  arrivals              ^ frees                   | records     |
+                  |      v                        |                         |             |
+                  |   bnt_feed_seq: 32 channels, one decision a cycle, hold store,       |
+                  |   gap rules, skew and retransmission timers ----> bnt_feed_req ----->|--> requests
+  APB        <--->|   bnt_feed_csr: settings, channel table, status, counters, interrupt |--> o_irq
+                  +-----------------------------------------------------------------------+
+```
+
+### Feed handler features
+
+- Two receive lines of 512-bit AXI4-Stream without back-pressure, at 100 Gb/s each. Ethernet II
+  with at most one VLAN tag, IPv4 with options and its header checksum, UDP and MoldUDP64
+  downstream packets, heartbeats and end of session. Every bad frame is dropped and counted by
+  class.
+- 32 channels, each matched by its multicast address and port, with a programmed or learned
+  session. Retransmissions are matched by the channel's server address and port.
+- Line arbitration: one decision a cycle, duplicates dropped at the header or in the
+  sequencer, packets ahead of a gap held in a hold store of 128 descriptors a line, and a skew
+  window for the other line.
+- Gap recovery by MoldUDP64 request frames with timeout and retries, a hold limit per channel,
+  and gap records for what cannot be recovered.
+- A packet buffer of two 32 KiB banks in eight `fakeram7_256x256` macros, with reservations per
+  sub-bank at header time.
+- Records with a 64-byte header beat and the packet's message blocks, in sequence order per
+  channel.
+- APB registers with the channel table, 40 counters of 64 bits and an interrupt. The C header
+  is [sw/bnt_feed_regs.h](sw/bnt_feed_regs.h).
+
+### Feed handler results
+
+The figures below were measured on the RTL in this tree. The default harness list runs shorter
+versions of the target tests than the specification's 200,000 packets a line; the full runs
+are `make -C dv/feed/tb full`.
+
+| figure | required | measured | make target |
+| --- | --- | --- | --- |
+| line arbitration, both lines at the input contract, 1-20 messages of 20-60 bytes, 32 channels, B delayed 0 to 425 cycles, 0.1% lost per line and none on both | no drop, no gap record, every message once and in order, 200,000 packets a line | no drop, no gap record, every message once and in order, at skews of 425 and 0 cycles (399,606 and 399,600 frames) | `make -C dv/feed/tb full` (t_line_rate) |
+| line arbitration, as above, 5,000 packets a line at skews of 425, 0 and 257 cycles | as above | no drop, no gap record, every message once and in order | `make test` (t_line_rate) |
+| retransmission as below, 200,000 packets a line | every lost message recovered, no gap record | all 88 common losses recovered, no gap record, request 11 cycles after the arrival that made the gap definite | `make -C dv/feed/tb full` (t_retx) |
+| error frames and bounded loss at 200,000 packets a line | as below | both fail, see the known issues | `make -C dv/feed/tb full` (t_errors, t_bounded_loss) |
+| latency of an in-order packet, block otherwise idle | header beat at most 8 cycles after the last input beat | 8 cycles worst, 7.17 mean | `make test` (t_latency) |
+| retransmission, 0.05% lost on both lines and 0.1% more on one, half the input contract, server at 2,000 cycles, 24,000 packets a line | every lost message recovered, no gap record, request within 16 cycles of the gap becoming definite | all recovered, no gap record, request 11 cycles after the arrival that made the gap definite (also with a lossy server) | `make test` (t_retx) |
+| bounded loss, silent server | every gap a gap record within the specification's bound | 38 gaps, worst life 3,140 cycles against a bound of 3,556 | `make test` (t_bounded_loss) |
+| error frames, 1% of frames in each class on both lines | none forwarded, each counted once in its class | 420 faulty frames, each counted once in its class, none forwarded | `make test` (t_errors) |
+| back-pressure, records ready 50% of cycles with a long stall (t_backpressure), and two stalls of 20,000 cycles at the input contract (t_rec_stall) | no deadlock, every cell free when idle, every drop counted, no message twice | 5,949 and 8,231 frames dropped and counted, every cell and hold descriptor free at the end, records tile every channel | `make test` (t_backpressure, t_rec_stall) |
+| clock, full block at the ASAP7 slow corner, before placement | 425 MHz, no negative slack | worst slack +62.7 ps, total negative slack 0 (313,111 cells, 67,152 registers, 14 macros) | `make synth-feed` |
+| protocol models of the channel and the sequencer pipeline | no deadlock, no ordering or hold-store violation | none found (3,646,323 states in 54 s and 1,078,613 states in 58 s) | `make model` |
+
+The unit testbenches of the receive, buffer, sequencer, request, output and register units
+and the 36 runs of the harness list pass in Verilator and in the second simulator. The buffer
+unit testbench measures the packet reader at 0.950 cells per cycle while both lines write a
+cell every cycle (0.974 with a line at the input contract), against one cell per cycle in the
+architecture; the record stream needs at most 0.58 beats per cycle.
+
+### Feed handler known issues
+
+The list below is also in [dv/known_issues.txt](dv/known_issues.txt). Every test of the feed
+handler in `make test` passes. Two runs of the full-size list fail, and their cause is not yet
+known, so the block is not free of known faults.
+
+| entry | what is missing, and why |
+| --- | --- |
+| full-size error run | t_errors at 200,000 packets a line (`make -C dv/feed/tb full`) sends a gap record where none may be (first on channel 19 at cycle 379,072, 1,230 errors in all); the cause is not yet known. The 6,000-packet run of `make test` passes. |
+| full-size bounded loss | t_bounded_loss at 200,000 packets a line (`make -C dv/feed/tb full`) sees one request frame that differs from the reference model's (channel 14, first and count); the cause is not yet known. The default run passes. |
+| closure | `make coverage`, `make formal` and `make mutants-ci` take the bridge alone. The feed handler has no cover points, proofs or mutant rows yet, and its line and branch coverage is not measured. |
+| layout | `make pnr` and `make gls` take the bridge alone. The feed handler (313,111 cells) has been synthesized and timed before placement only. |
+| reader rate | The buffer's packet reader loses a cycle at each change of the write phase, 0.950 cells per cycle against one in the architecture, while both lines write every cycle. |
+| latency margin | The latency target is met with no margin for a one-beat frame or one whose last beat starts a cell (8 cycles). |
+| cut headers | No harness test sends a frame cut inside its headers, so the rule that bytes past a frame's end read as zero is checked in the receive unit testbench and the reference model only. |
+| record room | The sequencer takes an event only when the record queue has room, so a long catch-up of held packets on one channel at full rate holds arrivals back, which can end as OVF_CELLS. The line arbitration target at 32 channels shows no drop; a single channel at full rate is not measured. |
+| gap bound | The bound's constant of 256 cycles assumes few channels expire together; 32 expiries queued behind full records would exceed it. The harness measures one channel's gaps at a time. |
+| counters | The 64-bit counters are never run past 2^32 events in a test. |
+
+
 ## Documents
 
 | document | contents |
@@ -56,17 +155,23 @@ This is release 1.0 of the block, tagged `v1.0`. What it still misses is listed 
 | [doc/verification.rst](doc/verification.rst) | test plan: checks, tests and cover points for each rule |
 | [doc/design_review.rst](doc/design_review.rst) | faults found in the plan, their fixes and covering tests |
 | [formal/README.rst](formal/README.rst) | the properties proved on bnt_ord and bnt_snp, and their assumptions |
+| [doc/feed/interface.rst](doc/feed/interface.rst) | the feed handler's ports, frames, records, sequencing, errors, reset and registers |
+| [doc/feed/architecture.rst](doc/feed/architecture.rst) | the feed handler's units, the signals between them, buffer, sequencer and hold store |
+| [doc/feed/models.rst](doc/feed/models.rst) | the feed handler's two protocol models and what they check |
+| [doc/feed/design_review.rst](doc/feed/design_review.rst) | faults found in the feed handler's plan, their fixes and covering tests |
 | [tools/README.rst](tools/README.rst) | the tool flow: which tool runs each step, and versions |
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | SystemVerilog, `bnt_iocb.f` (design) and `bnt_iocb_sim.f` (adds the register-file macro model) |
-| `dv/unit/` | unit testbenches of the splitter, tracker table, ordering and snoop units |
+| `rtl/` | SystemVerilog of the bridge and the library modules, `bnt_iocb.f` (design) and `bnt_iocb_sim.f` (adds the register-file macro model); macro models in `rtl/sim/` |
+| `rtl/feed/` | the feed handler, `bnt_feed.f` (design) and `bnt_feed_sim.f` (adds the macro models) |
+| `dv/unit/` | unit testbenches of the splitter, tracker table, ordering and snoop units, and of the feed handler's receive, buffer, sequencer, request, output and register units (`feed_*`) |
+| `dv/feed/tb/`, `dv/feed/refmodel/` | the feed handler's C++ harness, and its frame library and reference model |
 | `dv/tb/`, `dv/refmodel/` | top-level C++ harness and the transaction-level reference model |
 | `dv/cover/` | cover points bound into the design for `make coverage` |
-| `dv/model/` | rumur models of the host-port protocol and the tracker pipeline |
+| `dv/model/` | rumur models of the host-port protocol, the tracker pipeline, the feed channel protocol and the sequencer pipeline |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | directed cases written by the project |
 | `formal/` | SymbiYosys proofs of the ordering and snoop units |
@@ -82,18 +187,21 @@ This is release 1.0 of the block, tagged `v1.0`. What it still misses is listed 
 make test
 ```
 
-It runs the unit testbenches (three seeds each), the reference model's self-tests, a compile
-of the register header and the top-level harness list (`dv/tb/tests.list`), and closes with
-`N passed, M failed`. The unit testbenches, among them `ord_props` and `snp_props` with the
+It runs the unit testbenches of both blocks (three seeds each), both reference models'
+self-tests, a compile of both register headers and both top-level harness lists
+(`dv/tb/tests.list`, results `tb/...`, and `dv/feed/tb/tests.list`, results `feed/...`), and
+closes with `N passed, M failed`. The unit testbenches, among them `ord_props` and `snp_props` with the
 simulation assertions of the formal property modules, and the whole harness list run in
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
-run and are reported, but do not fail the target. `.ci/run` took 11.5 minutes of wall time and
-55 minutes of CPU time on an 8-core machine, from a fresh clone of the release with an empty
-HOME (228 passed, 0 failed in `make test`).
+run and are reported, but do not fail the target. `make lint` and `make elab` take both
+blocks; `make coverage`, `make formal` and `make mutants-ci` take the bridge alone so far.
+`.ci/run` took CI_MIN minutes of wall time on an 8-core machine, from a fresh clone with an
+empty HOME (CI_COUNT in `make test`).
 
-Other targets: `make synth` (full-size synthesis and timing), `make pnr` (layout of each unit,
+Other targets: `make synth` and `make synth-feed` (full-size synthesis and timing of each
+block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout of each unit,
 below), `make model` (protocol models), `make -C dv/tb full` (requirement-size runs) and
 `make -C dv/tb sweep` (line rate against home latency), all outside CI. `make gls`, also
 outside CI, synthesizes the design at 16 trackers and 4 chains with the full buffer, runs
@@ -134,9 +242,9 @@ run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
 | setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | -140 ps (missed, see Known issues) | `make synth` |
-| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units, release RTL, not run since the commit-select change | `make pnr` |
-| routed netlist of each unit against its RTL | equal | proved equal, all eight units, release RTL, not run since the commit-select change | `make pnr` |
-| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known, release RTL, not run since the commit-select change | `make gls` |
+| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units (bnt_trk, bnt_ord and bnt_snp re-run after the commit-select change) | `make pnr` |
+| routed netlist of each unit against its RTL | equal | proved equal, all eight units (bnt_trk, bnt_ord and bnt_snp re-run after the commit-select change) | `make pnr` |
+| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (99,550 cells, after the commit-select change) | `make gls` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
 (`make -C dv/tb sweep`):
@@ -184,7 +292,7 @@ tables. The miss is in the known-issues list.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
-reduced sizes: 98,641 cells at NTRK=16 and NCHAIN=4 (`make gls`), since most of its logic
+reduced sizes: 99,550 cells at NTRK=16 and NCHAIN=4 (`make gls`), since most of its logic
 does not grow with the number of trackers. Each of the eight units is laid out
 alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,116 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
@@ -216,10 +324,10 @@ detailed routing and extraction, `make pnr`:
 | unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | bnt_axi_in | 34,116 | 6,028 | 59.3% | 297.3 | 73.1 | 635.5 | 24.4 | 0 | 0 |
-| bnt_trk | 9,812 | 1,665 | 56.4% | 390.8 | 82.1 | 670.2 | 26.2 | 0 | 0 |
+| bnt_trk | 9,815 | 1,674 | 56.6% | 464.4 | 79.9 | 714.1 | 24.1 | 0 | 0 |
 | bnt_req | 3,479 | 912 | 87.6% | 261.8 | 0.0 | 622.0 | 0.0 | 0 | 0 |
-| bnt_ord | 16,364 | 3,628 | 70.8% | 286.5 | 73.3 | 630.1 | 19.3 | 0 | 0 |
-| bnt_snp | 7,819 | 1,536 | 61.3% | 492.3 | 0.0 | 724.4 | 0.0 | 0 | 0 |
+| bnt_ord | 15,966 | 3,636 | 71.9% | 248.2 | 74.1 | 603.8 | 19.9 | 0 | 0 |
+| bnt_snp | 7,854 | 1,535 | 61.1% | 436.8 | 0.0 | 699.5 | 0.0 | 0 | 0 |
 | bnt_buf | 7,099 | 4,621 (2,528 of macros) | 61.4% | 490.3 | 92.7 | 768.1 | 16.8 | 0 | 0 |
 | bnt_rd | 11,793 | 2,216 | 58.7% | 271.4 | 43.2 | 622.4 | 17.8 | 0 | 0 |
 | bnt_csr | 8,170 | 1,271 | 52.4% | 748.1 | 74.7 | 1,224.7 | 26.5 | 0 | 0 |
@@ -230,7 +338,9 @@ hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 are 0. Utilisation is the cell area over the core area, fill excluded. The routed netlist
 of each unit was proved equal to its RTL at the size laid out by the equivalence checker, in
 `make pnr`, which took 9.1 minutes with 7 cores (`PNR_CORES=7`), run from a fresh clone of
-the release's RTL with an empty HOME.
+the release's RTL with an empty HOME. The rows of bnt_trk, bnt_ord and bnt_snp are from
+`make pnr PNR_UNITS="bnt_trk bnt_ord bnt_snp" PNR_CORES=4` after the commit-select change
+(268 s); the other five units are unchanged since the release run.
 
 ## Known issues
 
