@@ -615,20 +615,32 @@ void Env::compare_model(const Counters& counters) {
       log.error(cycle_, "model", "channel %d sent %zu records, the reference model %zu", c, seen.size(),
                 expected.size());
   }
+  // Requests are compared channel by channel, because the order of two channels' requests
+  // decided within a few cycles of each other is free.
   const auto& all = model.requests();
   size_t expected = all.size() - model_requests_base_;
   size_t seen_count = server.seen.size() - requests_base_;
   if (expected != seen_count) {
     log.error(cycle_, "model", "%zu requests sent, the reference model has %zu", seen_count, expected);
-  } else {
-    for (size_t i = 0; i < expected; i++) {
-      const RequestSeen& seen = server.seen[requests_base_ + i];
-      const fr::RequestOut& want = all[model_requests_base_ + i];
-      if (static_cast<int>(want.channel) != seen.channel || want.request.first != seen.first ||
-          want.request.count != seen.count) {
-        log.error(cycle_, "model", "request %zu is channel %d first %llu count %u, the reference model has %s", i,
-                  seen.channel, static_cast<unsigned long long>(seen.first), seen.count,
-                  fr::describe(want.request).c_str());
+  }
+  std::vector<std::vector<const fr::RequestOut*>> want_by_channel(kNumChannels);
+  std::vector<std::vector<const RequestSeen*>> seen_by_channel(kNumChannels);
+  for (size_t i = model_requests_base_; i < all.size(); i++) want_by_channel[all[i].channel].push_back(&all[i]);
+  for (size_t i = requests_base_; i < server.seen.size(); i++)
+    seen_by_channel[server.seen[i].channel].push_back(&server.seen[i]);
+  for (int c = 0; c < kNumChannels; c++) {
+    const auto& want = want_by_channel[c];
+    const auto& seen = seen_by_channel[c];
+    if (want.size() != seen.size()) {
+      log.error(cycle_, "model", "channel %d sent %zu requests, the reference model %zu", c, seen.size(),
+                want.size());
+      continue;
+    }
+    for (size_t i = 0; i < want.size(); i++) {
+      if (want[i]->request.first != seen[i]->first || want[i]->request.count != seen[i]->count) {
+        log.error(cycle_, "model", "request %zu of channel %d is first %llu count %u, the reference model has %s",
+                  i, c, static_cast<unsigned long long>(seen[i]->first), seen[i]->count,
+                  fr::describe(want[i]->request).c_str());
         break;
       }
     }

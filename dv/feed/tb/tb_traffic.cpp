@@ -83,6 +83,9 @@ void Traffic::emit() {
   }
   uint64_t delay[kNumLines] = {skew_now_ < 0 ? static_cast<uint64_t>(-skew_now_) : 0,
                                skew_now_ > 0 ? static_cast<uint64_t>(skew_now_) : 0};
+  // a faulty copy can be longer than the good one, and the packet's wire slot is the longer,
+  // so the skew between the lines stays fixed
+  size_t longest = frame_bytes(plan);
   for (int l = 0; l < kNumLines; l++) {
     if (!on[l]) continue;
     PacketPlan copy = plan;
@@ -90,9 +93,10 @@ void Traffic::emit() {
       copy.fault = fault;
       faulty[l]++;
     }
+    longest = std::max(longest, env_.build(copy).bytes.size());
     env_.send(l, copy, clock_ + delay[l] * kWireUnit);
   }
-  clock_ += wire_units(frame_bytes(plan)) * 100 / static_cast<uint64_t>(config.rate_percent);
+  clock_ += wire_units(longest) * 100 / static_cast<uint64_t>(config.rate_percent);
   generated++;
 }
 
