@@ -110,7 +110,8 @@ are `make -C dv/feed/tb full`.
 | line arbitration, both lines at the input contract, 1-20 messages of 20-60 bytes, 32 channels, B delayed 0 to 425 cycles, 0.1% lost per line and none on both | no drop, no gap record, every message once and in order, 200,000 packets a line | no drop, no gap record, every message once and in order, at skews of 425 and 0 cycles (399,606 and 399,600 frames) | `make -C dv/feed/tb full` (t_line_rate) |
 | line arbitration, as above, 5,000 packets a line at skews of 425, 0 and 257 cycles | as above | no drop, no gap record, every message once and in order | `make test` (t_line_rate) |
 | retransmission as below, 200,000 packets a line | every lost message recovered, no gap record | all 88 common losses recovered, no gap record, request 11 cycles after the arrival that made the gap definite | `make -C dv/feed/tb full` (t_retx) |
-| error frames and bounded loss at 200,000 packets a line | as below | both fail, see the known issues | `make -C dv/feed/tb full` (t_errors, t_bounded_loss) |
+| error frames at 200,000 packets a line, 1% in each class | none forwarded, each counted once, no gap record | 6,830 and 6,732 faulty frames on A and B, each counted once in its class, none forwarded, no gap record | `make -C dv/feed/tb full` (t_errors) |
+| bounded loss at 200,000 packets a line, silent server | every gap a gap record within the bound | 1,040 gaps, worst life 3,328 cycles against a bound of 3,556 | `make -C dv/feed/tb full` (t_bounded_loss) |
 | latency of an in-order packet, block otherwise idle | header beat at most 8 cycles after the last input beat | 8 cycles worst, 7.17 mean | `make test` (t_latency) |
 | retransmission, 0.05% lost on both lines and 0.1% more on one, half the input contract, server at 2,000 cycles, 24,000 packets a line | every lost message recovered, no gap record, request within 16 cycles of the gap becoming definite | all recovered, no gap record, request 11 cycles after the arrival that made the gap definite (also with a lossy server) | `make test` (t_retx) |
 | bounded loss, silent server | every gap a gap record within the specification's bound | 38 gaps, worst life 3,140 cycles against a bound of 3,556 | `make test` (t_bounded_loss) |
@@ -128,13 +129,11 @@ architecture; the record stream needs at most 0.58 beats per cycle.
 ### Feed handler known issues
 
 The list below is also in [dv/known_issues.txt](dv/known_issues.txt). Every test of the feed
-handler in `make test` passes. Two runs of the full-size list fail, and their cause is not yet
-known, so the block is not free of known faults.
+handler passes, and no data corruption or hang is known. The block is not released because
+its closure (coverage, proofs, mutants and layout) is still to be done.
 
 | entry | what is missing, and why |
 | --- | --- |
-| full-size error run | t_errors at 200,000 packets a line (`make -C dv/feed/tb full`) sends a gap record where none may be (first on channel 19 at cycle 379,072, 1,230 errors in all); the cause is not yet known. The 6,000-packet run of `make test` passes. |
-| full-size bounded loss | t_bounded_loss at 200,000 packets a line (`make -C dv/feed/tb full`) sees one request frame that differs from the reference model's (channel 14, first and count); the cause is not yet known. The default run passes. |
 | closure | `make coverage`, `make formal` and `make mutants-ci` take the bridge alone. The feed handler has no cover points, proofs or mutant rows yet, and its line and branch coverage is not measured. |
 | layout | `make pnr` and `make gls` take the bridge alone. The feed handler (313,111 cells) has been synthesized and timed before placement only. |
 | reader rate | The buffer's packet reader loses a cycle at each change of the write phase, 0.950 cells per cycle against one in the architecture, while both lines write every cycle. |
@@ -197,8 +196,9 @@ Verilator and again in the second simulator, whose results end in `@sim2` (as in
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
 run and are reported, but do not fail the target. `make lint` and `make elab` take both
 blocks; `make coverage`, `make formal` and `make mutants-ci` take the bridge alone so far.
-`.ci/run` took CI_MIN minutes of wall time on an 8-core machine, from a fresh clone with an
-empty HOME (CI_COUNT in `make test`).
+`.ci/run` took 20.3 minutes of wall time on an 8-core machine that was running other jobs at
+the same time, from a fresh clone with an empty HOME (356 passed, 0 failed in `make test`). It
+has not been run on a 2-core machine.
 
 Other targets: `make synth` and `make synth-feed` (full-size synthesis and timing of each
 block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout of each unit,
