@@ -87,8 +87,6 @@ module bnt_ord
 
   // registered inputs of the commit select
   logic [   NTRK-1:0] cready_r;
-  logic [   NTRK-1:0] starve_rdy_r;
-  logic               grant_vld_r;
   logic [     TW-1:0] grant_idx_r;
 
   // chains
@@ -117,8 +115,10 @@ module bnt_ord
   logic [   NTRK-1:0] rlx_onehot;
 
   // starved grant and cut-through
-  logic [ NCHAIN-1:0] head_starve_rdy;
-  logic [ NCHAIN-1:0] starve_match;
+  logic               starve_grant;
+  logic [     CW-1:0] grant_chain;
+  logic               starve_sel_r;
+  logic [ NCHAIN-1:0] starve_take_r;
   logic [BURST_W-1:0] starve_burst;
   logic               starve_sel;
   logic               cut_ok;
@@ -166,20 +166,16 @@ module bnt_ord
   assign flag_vec = cready_r & ~committed & held & ~i_snp_blk & ~rlx_onehot;
 
   // first stage
-  // The ready vectors formed from tracker state and the starved grant are registered, so
-  // the commit select starts at flops. A line becomes ready to pick one cycle later, and the
-  // picked line is checked against live state in the cycle it commits.
+  // The ready vector formed from tracker state is registered, so the commit select starts at
+  // flops. A line becomes ready to pick one cycle later, and the picked line is checked
+  // against live state in the cycle it commits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cready_r     <= '0;
-      starve_rdy_r <= '0;
-      grant_vld_r  <= 1'b0;
-      grant_idx_r  <= '0;
+      cready_r    <= '0;
+      grant_idx_r <= '0;
     end else begin
-      cready_r     <= i_cready;
-      starve_rdy_r <= starve_rdy;
-      grant_vld_r  <= i_grant_valid;
-      grant_idx_r  <= i_grant_idx;
+      cready_r    <= i_cready;
+      grant_idx_r <= i_grant_idx;
     end
   end
 
@@ -204,7 +200,9 @@ module bnt_ord
       .o_head_onehot(head_onehot),
       .i_take       (take_free),
       .i_hold       (hold),
-      .o_unlink     (o_unlink)
+      .o_unlink     (o_unlink),
+      .i_grant_idx  (i_grant_idx),
+      .o_grant_chain(grant_chain)
   );
 
   // strict commits, one chain a cycle
@@ -297,19 +295,27 @@ module bnt_ord
   end
 
   // starved head goes first, in the cycle after its grant
-  // A snoop that decides in this cycle does not stop it, and is answered WB_PEND.
-  always_comb begin
-    starve_burst = '0;
-    for (int c = 0; c < NCHAIN; c++) begin
-      head_starve_rdy[c] = |(head_onehot[c] & starve_rdy_r);
-      starve_match[c] = grant_vld_r && head_starve_rdy[c] && (head_idx[c] == grant_idx_r);
-      if (starve_match[c]) begin
-        starve_burst = starve_burst | head_burst[c];
+  // Whether the grant names a starved head, and its chain, are registered in the grant's
+  // cycle, so the commit and bnt_snp's view of it start at flops. A starved line requests
+  // only as its chain's head and cannot commit before it holds the line, so it is still the
+  // head in the cycle after. A snoop that decides in that cycle does not stop the commit, and
+  // is answered WB_PEND.
+  assign starve_grant = i_grant_valid && starve_rdy[i_grant_idx] && o_head[i_grant_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starve_sel_r  <= 1'b0;
+      starve_take_r <= '0;
+    end else begin
+      starve_sel_r <= starve_grant;
+      for (int c = 0; c < NCHAIN; c++) begin
+        starve_take_r[c] <= starve_grant && (grant_chain == CW'(c));
       end
     end
   end
 
-  assign starve_sel = |starve_match;
+  assign starve_sel = starve_sel_r;
+  assign starve_burst = i_trk[grant_idx_r].burst;
   assign o_starve_commit = starve_sel;
   assign o_starve_idx = grant_idx_r;
 
@@ -371,7 +377,7 @@ module bnt_ord
   always_comb begin
     for (int c = 0; c < NCHAIN; c++) begin
       take_free[c] = head_vld[c] && (
-          starve_match[c] ||
+          starve_take_r[c] ||
           (cut_free && cut_head[c]) ||
           (strict_pick && strict_gnt[c] && head_live[c]) ||
           (rlx_free && |(head_onehot[c] & rlx_onehot)));
@@ -477,6 +483,14 @@ module bnt_ord
   // a starved commit is its chain's head in the cycle after its grant, and goes alone
   a_starve_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_sel |-> o_head[grant_idx_r]);
+  for (genvar c = 0; c < NCHAIN; c++) begin : g_starve_check
+    a_starve_take :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      starve_take_r[c] == (starve_sel && head_vld[c] && (head_idx[c] == grant_idx_r)));
+  end
+  a_starve_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    starve_sel |-> starve_rdy[grant_idx_r] && i_trk[grant_idx_r].own == OWN_HELD);
   a_starve_after_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_grant_valid && starve_rdy[i_grant_idx] && o_head[i_grant_idx] |=>

@@ -30,7 +30,11 @@ module bnt_ord_chain
     // the head of each set chain commits in this cycle, unless the commit is held
     input  logic [NCHAIN-1:0] i_take,
     input  logic              i_hold,
-    output logic [  NTRK-1:0] o_unlink
+    output logic [  NTRK-1:0] o_unlink,
+
+    // chain of a granted line
+    input  logic [TW-1:0] i_grant_idx,
+    output logic [CW-1:0] o_grant_chain
 );
 
   // next state formed with the take, and with the take held
@@ -262,6 +266,7 @@ module bnt_ord_chain
   assign o_head_onehot = head_onehot;
   assign o_head_idx = head_r;
   assign o_unlink = unlink_r;
+  assign o_grant_chain = chain_r[i_grant_idx];
 
   // a new tracker is in no chain
   for (genvar c = 0; c < NCHAIN; c++) begin : g_chain_check
