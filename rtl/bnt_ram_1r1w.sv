@@ -41,8 +41,14 @@ module bnt_ram_1r1w
   logic [  STRB_W-1:0] macro_rmask;
 
   // same-cycle write forwarding
-  logic                data_hit_r;
-  logic                mask_hit_r;
+  logic                ren_r;
+  logic                wen_r;
+  logic                wmask_en_r;
+  logic [MACRO_AW-1:0] raddr_r;
+  logic [MACRO_AW-1:0] rmask_addr_r;
+  logic [MACRO_AW-1:0] waddr_r;
+  logic                data_hit;
+  logic                mask_hit;
   logic [  STRB_W-1:0] fwd_be_r;
   logic [  DATA_W-1:0] fwd_data_r;
   logic [  STRB_W-1:0] fwd_mask_r;
@@ -86,34 +92,49 @@ module bnt_ram_1r1w
       .rdata_out(macro_rmask)
   );
 
-  // the macro's read of a word written at the same edge is not characterized, so the
-  // written bytes are forwarded from a register
+  // The macro's read of a word written at the same edge is not characterized, so the
+  // written bytes are forwarded from a register. Both addresses are registered and compared
+  // in the data cycle, beside the macro's own access, because the read address arrives late
+  // from the port arbitration.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      data_hit_r <= 1'b0;
-      mask_hit_r <= 1'b0;
+      ren_r      <= 1'b0;
+      wen_r      <= 1'b0;
+      wmask_en_r <= 1'b0;
     end else begin
-      data_hit_r <= i_ren && i_wen && (i_waddr == i_raddr);
-      mask_hit_r <= i_ren && i_wen && i_wmask_en && (i_waddr == i_rmask_addr);
+      ren_r      <= i_ren;
+      wen_r      <= i_wen;
+      wmask_en_r <= i_wmask_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ren) begin
+      raddr_r      <= raddr;
+      rmask_addr_r <= rmask_addr;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_wen) begin
+      waddr_r    <= waddr;
       fwd_be_r   <= i_wbe;
       fwd_data_r <= i_wdata;
       fwd_mask_r <= i_wmask;
     end
   end
 
+  assign data_hit = ren_r && wen_r && (waddr_r == raddr_r);
+  assign mask_hit = ren_r && wen_r && wmask_en_r && (waddr_r == rmask_addr_r);
+
   always_comb begin
     for (int b = 0; b < STRB_W; b++) begin
-      o_rdata[b*BYTE_BITS+:BYTE_BITS] = (data_hit_r && fwd_be_r[b]) ?
+      o_rdata[b*BYTE_BITS+:BYTE_BITS] = (data_hit && fwd_be_r[b]) ?
           fwd_data_r[b*BYTE_BITS+:BYTE_BITS] : macro_rdata[b*BYTE_BITS+:BYTE_BITS];
     end
   end
 
-  assign o_rmask = mask_hit_r ? fwd_mask_r : macro_rmask;
+  assign o_rmask = mask_hit ? fwd_mask_r : macro_rmask;
 
   a_waddr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wen |-> !$isunknown(i_waddr));
