@@ -285,8 +285,9 @@ cycle.
 
 A home message is taken in its handshake cycle. bnt_req decodes the tag of a GRANT or
 GRANT_D combinationally into the grant event of that cycle, so a snoop handshaken in the same
-cycle decides, in the next cycle, on the granted state. bnt_ord registers the grant event
-before its starved-commit logic.
+cycle decides, in the next cycle, on the granted state. bnt_ord forms in the grant's cycle
+whether the grant names a starved head, and registers that as the next cycle's starved
+commit.
 
 CAM
 ===
@@ -403,9 +404,8 @@ one hop a cycle, so a strict line still waits for every earlier line of its chai
 head moves past trackers, bnt_ord raises their bits of o_unlink.
 
 Commit selection does not search the trackers in one cycle, and it starts at flops. The
-first stage of bnt_ord registers o_cready and the starved-ready vector (starved, data written,
-not committed, and full or be_only), so the vectors it selects from show the tracker state of
-the previous cycle. The other tracker fields it reads (committed, relaxed, burst) are
+first stage of bnt_ord registers o_cready, so the vector it selects from shows the tracker
+state of the previous cycle. The other tracker fields it reads (committed, relaxed, burst) are
 registers of bnt_trk already. Each chain keeps a registered head-ready flag, formed from the
 registered o_cready of the head that follows this cycle's commit, and a prefetched next head.
 Strict commits are chosen by a 16-way arbiter over the head-ready flags, and relaxed lines
@@ -431,13 +431,12 @@ head is checked live like any other.
 
 The one exception to the live check is a starved line, which commits in the cycle after its
 grant's handshake and uses the commit-queue entry reserved for its chain. The registered
-vectors, the registered grant and the head-ready flags are reset, so a GRANT taken at a reset
-edge, or a starved commit due one cycle after the reset, is dropped with the rest of the
-bridge's state. For the commit
-bound in the interface, the arbiter passes over a ready head at most once per other chain,
-and a ready head with no competition commits within 3 cycles of its grant's handshake: one
-cycle for the grant to reach the tracker, one for the registered o_cready and one for the
-registered head-ready flag.
+vector, the registered starved commit and the head-ready flags are reset, so a GRANT taken
+at a reset edge, or a starved commit due one cycle after the reset, is dropped with the rest
+of the bridge's state. For the commit bound in the interface, the arbiter passes over a
+ready head at most once per other chain, and a ready head with no competition commits within
+3 cycles of its grant's handshake: one cycle for the grant to reach the tracker, one for the
+registered o_cready and one for the registered head-ready flag.
 
 Besides each chain's head index, bnt_ord keeps the heads of all chains as a registered
 vector, which drives o_head, and the chain of every tracker from its allocation. A chain's
@@ -450,12 +449,16 @@ that are ready and are not heads, picks one line from it by round robin, and reg
 pick. In the next cycle the pick commits only if o_cready is still set for it and its
 snp_blk bit is clear. The line it picked is left out of the following pick.
 
-The grant event is valid late in the cycle, once bnt_req has found an OWN outstanding for the
-tag, so bnt_ord registers it. In the next cycle it compares the registered index with the head
-of every chain whose head is in the registered starved-ready vector. A match commits that
-line ahead of every other source and moves its chain's head like any other commit. A snoop
-that decides in that cycle does not block it. bnt_snp takes the starved commit of the cycle
-and answers WB_PEND for that line, which is the answer the commit makes true.
+In the grant's cycle bnt_ord looks the granted tracker up in the head vector, in the
+starved-ready vector (starved, data written, not committed, and full or be_only) and in the
+chain of every tracker, and registers whether the grant names a starved head, together with
+that head's chain. In the next cycle the registered flag commits the line ahead of every
+other source and moves its chain's head like any other commit. The head cannot move in
+between, because a starved line requests only as its chain's head and cannot commit before
+it holds the line. A snoop that decides in the commit's cycle does not block it. bnt_snp
+takes the registered starved commit and its index and answers WB_PEND for that line, which
+is the answer the commit makes true. The starved commit therefore leaves bnt_ord from a
+register, and no path runs from the chain heads through bnt_snp's decision.
 
 A starved issue reserves a commit-queue entry in the cycle it is picked, late in bnt_req. The
 other commit sources are formed with the room before that reservation, and a reservation of
@@ -576,6 +579,10 @@ byte mask of each slot. The macros are one-read one-write with a bit write mask 
 behind the RAM wrapper. One slot write and one slot read can take place every cycle. Reads
 are synchronous, so data appears on o_rdata, o_rmask and o_rpoison in the cycle after the
 read is granted. A read in the same cycle as a write of the same slot returns the new data.
+The macro's read of a word written at the same edge is not characterized, so the RAM wrapper
+keeps the last write's data in registers and, in the data cycle, compares the registered
+read and write addresses to select it. The snoop's read request, which arrives late from
+bnt_snp's decision, then only reaches the read address registers and the macros' read pins.
 Poison is kept per slot.
 
 Slots are taken from one free pool under these rules:
