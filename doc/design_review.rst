@@ -110,8 +110,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - A registered head-ready flag and a prefetched next head per chain, a 16-way strict
        arbiter, and a separate pipelined arbiter for relaxed lines used when no head is
        ready.
-     - t_dr9 (passes, make test). make synth still misses 425 MHz before placement, as listed
-       in the known issues.
+     - t_dr9 (passes, make test). make synth meets 425 MHz before placement at full size.
    * - DR10
      - The last beat, buffer write, commit, buffer read, macro output and registered
        WR_STASH take 5 cycles against 4, and every port conflict adds one.
@@ -286,8 +285,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
        the merged and masked bits, poison and op). Address, core and burst are read by the
        lookup stage's registered tag at the line's last read. Each select runs from a
        register to a register, at the cost of one cycle from commit to write data.
-     - make synth, run after this change, still misses 425 MHz before placement, as listed in
-       the known issues.
+     - make synth meets 425 MHz before placement at full size.
    * - RT1
      - Write data held at the home keeps 110 of the 128 slots with write lines, so read
        lines hold read entries but find no read slot, while hammered trackers re-request.
