@@ -298,7 +298,12 @@ fr::Frame Env::build(const PacketPlan& plan) const {
   spec.padding = plan.padding;
   spec.pad_byte = static_cast<uint8_t>(plan.seq * 37 + 5);
   spec.fault = plan.fault;
-  return fr::build_frame(spec);
+  fr::Frame frame = fr::build_frame(spec);
+  if (plan.cut) {
+    frame.bytes.resize(plan.cut);
+    if (frame.bytes.size() < plan.cut_fill) frame.bytes.resize(plan.cut_fill, 0);
+  }
+  return frame;
 }
 
 int Env::send(int line, const PacketPlan& plan, uint64_t not_before_units, bool answer) {

@@ -43,6 +43,9 @@ struct PacketPlan {
   std::optional<fr::Session> session;
   // bytes of noise instead of a frame, such as the frame that resynchronises a line
   size_t noise = 0;
+  // frame cut to its first cut bytes, then zero bytes up to cut_fill
+  size_t cut = 0;
+  size_t cut_fill = 0;
 
   bool data() const { return noise == 0 && count != kHeartbeat && count != kEndOfSession; }
   uint64_t end() const { return data() ? seq + count : seq; }

@@ -35,10 +35,13 @@ struct Settings {
   std::array<ChannelSettings, kNumChannels> channels;
 
   int max_count() const { return retx_max_count == 0 ? 1 : retx_max_count; }
-  // a gap opened at E ends within this many cycles while records are ready
-  uint64_t gap_bound() const {
-    return skew_window + static_cast<uint64_t>(retx_retries + 1) * retx_timeout + 256;
+  // a gap opened at E ends within this many cycles while records are ready, each of its timer
+  // expiries taking up to expiry_wait() cycles to be decided
+  uint64_t gap_bound(bool retx = true) const {
+    uint64_t repeats = retx ? static_cast<uint64_t>(retx_retries) + 1 : 0;
+    return skew_window + repeats * retx_timeout + (repeats + 1) * expiry_wait();
   }
+  static constexpr uint64_t expiry_wait() { return 48 * (3 * kNumChannels + 14) + kNumChannels; }
 };
 
 // group, server and session of every channel, distinct per channel and per seed

@@ -27,9 +27,11 @@ void all_delivered(Env& env, const Traffic& traffic) {
   }
 }
 
-std::vector<GapTimes> gap_times(Env& env, const Traffic& traffic) {
+std::vector<GapTimes> gap_times(Env& env, const Traffic& traffic) { return gap_times(env, traffic.common); }
+
+std::vector<GapTimes> gap_times(Env& env, const std::vector<LostPacket>& losses) {
   std::vector<GapTimes> times;
-  for (const LostPacket& lost : traffic.common) {
+  for (const LostPacket& lost : losses) {
     GapTimes t;
     t.channel = lost.channel;
     t.seq = lost.seq;

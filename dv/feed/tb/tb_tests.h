@@ -24,6 +24,7 @@ struct Register {
   static void NAME(Env& env)
 
 class Traffic;
+struct LostPacket;
 
 // OVF_CELLS, OVF_HOLD and DRAIN stay 0 on both lines
 void no_drops(Env& env);
@@ -46,6 +47,7 @@ struct GapTimes {
   bool opened = false;
 };
 std::vector<GapTimes> gap_times(Env& env, const Traffic& traffic);
+std::vector<GapTimes> gap_times(Env& env, const std::vector<LostPacket>& losses);
 // first record of the channel, after from, that starts at seq; its cycle or 0
 uint64_t record_at(Env& env, int channel, uint64_t seq, uint8_t type);
 
