@@ -35,7 +35,9 @@ module bnt_feed_buf_bank
     output logic [CELL_W:0] o_free_cells
 );
 
-  localparam int QUEUE_DEPTH = 2;
+  // A read may go ahead of one queued write, so a queue holds up to two writes at the start of
+  // a cycle and takes a third in it.
+  localparam int QUEUE_DEPTH = 3;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int QUEUE_W = SUB_IDX_W + DATA_W;
   localparam int SUB_BIT = CELL_W - 1;
@@ -62,6 +64,7 @@ module bnt_feed_buf_bank
   logic [SUB_IDX_W-1:0] next_idx          [NUM_SUB];
   logic [SUB_CNT_W-1:0] sub_free_cells    [NUM_SUB];
   logic [  NUM_SUB-1:0] write_queued;
+  logic [  NUM_SUB-1:0] read_ok;
   logic [   DATA_W-1:0] sram_rdata        [NUM_SUB];
   logic [SUB_IDX_W-1:0] wr_idx;
 
@@ -81,7 +84,9 @@ module bnt_feed_buf_bank
     logic [     DATA_W-1:0] queue_data;
     logic                   sram_en;
     logic [  SUB_IDX_W-1:0] sram_addr;
-    logic [QUEUE_CNT_W-1:0] unused_queue_count;
+    logic                   sram_we;
+    logic [QUEUE_CNT_W-1:0] queue_count;
+    logic [  SUB_IDX_W-1:0] tail_idx_r;
     logic                   unused_queue_full;
     logic                   unused_queue_empty;
 
@@ -114,9 +119,8 @@ module bnt_feed_buf_bank
     );
 
     // write queue
-    // Cell writes reach the macros from the queue, one cycle after they arrive. The queue
-    // takes nothing while full, even in a cycle that drains it, so its second entry is what
-    // lets a sub-bank take writes in two cycles in a row at a frame boundary.
+    // Cell writes reach the macros from the queue, one cycle or more after they arrive. The
+    // queue takes nothing while full, even in a cycle that drains it.
     bnt_fifo #(
         .WIDTH(QUEUE_W),
         .DEPTH(QUEUE_DEPTH)
@@ -127,20 +131,38 @@ module bnt_feed_buf_bank
         .o_in_ready (queue_ready),
         .i_in_data  ({wr_idx, i_wr_data}),
         .o_out_valid(write_queued[s]),
-        .i_out_ready(1'b1),
+        .i_out_ready(sram_we),
         .o_out_data (queue_head),
-        .o_count    (unused_queue_count),
+        .o_count    (queue_count),
         .o_full     (unused_queue_full),
         .o_empty    (unused_queue_empty)
     );
 
-    assign queue_idx = queue_head[DATA_W+:SUB_IDX_W];
+    assign queue_idx  = queue_head[DATA_W+:SUB_IDX_W];
     assign queue_data = queue_head[DATA_W-1:0];
 
-    // port: a queued write first, else the packet read
+    // last write queued, the tail while two are queued
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tail_idx_r <= '0;
+      end else if (take) begin
+        tail_idx_r <= wr_idx;
+      end
+    end
+
+    // port
+    // The packet read goes ahead of the queued writes while they are not to its cell, and
+    // the queue then holds at most two writes at the start of a cycle. A write phase that
+    // moves at a frame boundary is taken up by the queue this way, and the reader keeps one
+    // cell a cycle. With two queued writes the read goes first only in a cycle without a new
+    // write to the sub-bank.
+    assign read_ok[s] = !write_queued[s] || ((queue_idx != rd_idx) &&
+        ((queue_count == QUEUE_CNT_W'(1)) ||
+         ((queue_count == QUEUE_CNT_W'(2)) && !take && (tail_idx_r != rd_idx))));
     assign read_here = i_rd_valid && (rd_sub == 1'(s));
-    assign sram_en = write_queued[s] || read_here;
-    assign sram_addr = write_queued[s] ? queue_idx : rd_idx;
+    assign sram_we = write_queued[s] && !read_here;
+    assign sram_en = sram_we || read_here;
+    assign sram_addr = sram_we ? queue_idx : rd_idx;
 
     bnt_sram_1rw #(
         .WIDTH(DATA_W),
@@ -149,7 +171,7 @@ module bnt_feed_buf_bank
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (sram_en),
-        .i_we   (write_queued[s]),
+        .i_we   (sram_we),
         .i_addr (sram_addr),
         .i_wdata(queue_data),
         .o_rdata(sram_rdata[s])
@@ -158,11 +180,13 @@ module bnt_feed_buf_bank
     a_queue_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> queue_ready);
     a_read_after_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_here |-> !write_queued[s]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_here |-> !write_queued[s] || ((queue_idx != rd_idx) && (tail_idx_r != rd_idx)));
+    a_queue_two :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count) <= QUEUE_DEPTH - 1);
   end
 
-  // the read waits while a write to its sub-bank is queued
-  assign o_rd_ready = !write_queued[rd_sub];
+  assign o_rd_ready = read_ok[rd_sub];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -15,6 +15,8 @@ module tb_feed_buf;
   localparam int RATE_SLACK = 4;
   localparam int TOP_UP_CELLS = 100;
   localparam int NO_FORCE = -1;
+  localparam int ALT_START = -2;
+  localparam int PHASE_WINDOW = 1200;
   localparam int HOLD_ALL = 1 << 20;
   // wire bytes of a frame beyond its payload cells: headers, FCS, preamble and gap
   localparam int FRAME_EXTRA_BYTES = 62 + 24 + 1 - CELL_BYTES;
@@ -168,6 +170,7 @@ module tb_feed_buf;
   bit line_on[NUM_LINE];
   bit paced[NUM_LINE];
   int force_start[NUM_LINE];
+  int last_start[NUM_LINE];
   int fwd_pct[NUM_LINE];
   int hold_target[NUM_LINE];
   int release_pct;
@@ -176,6 +179,7 @@ module tb_feed_buf;
   int same_pct;
   int cut_pct;
   int k_min;
+  bit even_cells;
   int k_max;
   int ready_pct;
   int pkt_pct;
@@ -206,6 +210,8 @@ module tb_feed_buf;
   int cov_same_cycle;
   int cov_two_frees;
   int cov_read_blocked;
+  int blocked_run;
+  int blocked_max;
   int cov_prefetch_low;
   int cov_return;
   int cov_empty_free;
@@ -242,6 +248,7 @@ module tb_feed_buf;
       next_start[l] = 0;
       prev_wr_cycle[l] = -2;
       prev_wr_sub[l] = 0;
+      last_start[l] = 0;
     end
     read_q.delete();
     exp_pkt.delete();
@@ -473,8 +480,17 @@ module tb_feed_buf;
     end
   end
 
+  // the longest wait of the reader on a sub-bank port in a window
   always @(posedge clk) begin
-    if (rst_n && dut.cur_valid_r && dut.credit && !dut.rd_go) cov_read_blocked++;
+    if (rst_n && dut.cur_valid_r && dut.credit && !dut.rd_go) begin
+      cov_read_blocked++;
+      if (in_window) begin
+        blocked_run++;
+        if (blocked_run > blocked_max) blocked_max = blocked_run;
+      end
+    end else begin
+      blocked_run = 0;
+    end
   end
 
   // stimulus
@@ -512,9 +528,12 @@ module tb_feed_buf;
     frame f;
     if (paced[l] && cycle < next_start[l]) return;
     k = urange(k_min, k_max);
-    first = (k + 1) / 2;
+    if (even_cells && k % 2 == 1) k++;
+    first  = (k + 1) / 2;
     second = k / 2;
-    if (force_start[l] != NO_FORCE) begin
+    if (force_start[l] == ALT_START) begin
+      start = 1 - last_start[l];
+    end else if (force_start[l] != NO_FORCE) begin
       start = force_start[l];
     end else if (avail[l][0] != avail[l][1]) begin
       start = (avail[l][1] > avail[l][0]) ? 1 : 0;
@@ -537,6 +556,7 @@ module tb_feed_buf;
       f.pkt.drop   = 1;
     end
     f.start = start;
+    last_start[l] = start;
     f.rsv[start] = first;
     f.rsv[1-start] = second;
     f.used[0] = 0;
@@ -797,6 +817,8 @@ module tb_feed_buf;
     win_reads   = 0;
     win_events  = 0;
     prev_rd_sub = -1;
+    blocked_run = 0;
+    blocked_max = 0;
   endtask
 
   // sub-bank 0 full while sub-bank 1 has cells, the design review's row FR2
@@ -857,6 +879,11 @@ module tb_feed_buf;
     real alone_rate;
     int rate_lost;
     int rate_events;
+    int rate_wait;
+    real phase_rate;
+    int phase_lost;
+    int phase_events;
+    int phase_wait;
     int paced_lost;
     int paced_events;
     int alone_lost;
@@ -872,6 +899,9 @@ module tb_feed_buf;
     next_id = 0;
     resets = 0;
     in_window = 0;
+    even_cells = 0;
+    blocked_run = 0;
+    blocked_max = 0;
     run_left = 0;
     window_left = 0;
     last_cell_cycle = 0;
@@ -929,7 +959,35 @@ module tb_feed_buf;
     rate_events = win_events;
     if (exp_pkt.size() == 0 || rate_lost > rate_events + RATE_SLACK)
       `TB_ERR($sformatf("reader lost %0d cycles for %0d phase changes", rate_lost, rate_events))
+    rate_wait = blocked_max;
     drain("line-rate window");
+
+    // Both lines write every cycle, and line A starts each frame on the sub-bank where its last
+    // frame ended, so that the write phase moves at every frame. The reader keeps one cell a
+    // cycle, less its first read.
+    prefill(RATE_PREFILL);
+    open_window();
+    k_min = 2;
+    k_max = MAX_CELLS - 1;
+    even_cells = 1;
+    force_start[LINE_A] = ALT_START;
+    line_on[LINE_A] = 1;
+    line_on[LINE_B] = 1;
+    run_window(PHASE_WINDOW);
+    phase_rate   = real'(win_reads) / real'(PHASE_WINDOW);
+    phase_lost   = PHASE_WINDOW - win_reads;
+    phase_events = win_events;
+    phase_wait   = blocked_max;
+    if (win_writes[LINE_A] != PHASE_WINDOW || phase_events < PHASE_WINDOW / MAX_CELLS ||
+        exp_pkt.size() == 0 || phase_lost > RATE_SLACK)
+      `TB_ERR($sformatf(
+              "reader lost %0d cycles for %0d phase changes, %0d cells written",
+              phase_lost,
+              phase_events,
+              win_writes[LINE_A]
+              ))
+    even_cells = 0;
+    drain("phase window");
 
     // line A at the input contract, the reader on bank A
     prefill(PACED_PREFILL);
@@ -964,6 +1022,11 @@ module tb_feed_buf;
     $display(
         "rates: reader on bank A meanwhile %0.3f cells/cycle, %0d cycles lost at %0d phase changes",
         read_rate, rate_lost, rate_events);
+    $display(
+        "rates: reader through a phase change at every frame %0.3f cells/cycle, %0d lost at %0d",
+        phase_rate, phase_lost, phase_events);
+    $display("rates: longest wait of the reader for a write, %0d cycles at line rate, %0d by phase",
+             rate_wait, phase_wait);
     $display(
         "rates: reader on bank A at the input contract %0.3f cells/cycle, %0d lost at %0d changes",
         paced_rate, paced_lost, paced_events);
