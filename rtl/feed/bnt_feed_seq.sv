@@ -79,10 +79,19 @@ module bnt_feed_seq
   logic        [      CH_W-1:0] timer_ch;
   logic                         pick_same;
   arrival_t                     pick_arr;
-  logic                         room;
   logic                         rec_room;
   logic                         req_room;
   logic        [  NUM_LINE-1:0] free_room;
+
+  // arrivals that push no record
+  logic        [  NUM_LINE-1:0] arr_waited_r;
+  logic        [  NUM_LINE-1:0] arr_dup;
+  logic        [  NUM_LINE-1:0] arr_held;
+  logic        [  NUM_LINE-1:0] arr_dup_r;
+  logic        [  NUM_LINE-1:0] arr_held_r;
+  logic        [  NUM_LINE-1:0] arr_decide_hazard;
+  logic        [  NUM_LINE-1:0] arr_no_record;
+  logic                         pick_no_record;
 
   // decide stage
   logic                         dec_valid_r;
@@ -96,6 +105,8 @@ module bnt_feed_seq
   ch_cfg_t                      dec_cfg_r;
   logic                         dec_off_req_r;
   logic                         dec_same_r;
+  logic                         dec_no_record_r;
+  logic        [  NUM_LINE-1:0] dec_free_r;
 
   // what the previous decision wrote
   ch_state_t                    last_state_r;
@@ -208,25 +219,75 @@ module bnt_feed_seq
     end
   end
 
-  // room for the pushes of every decision in flight and of the one picked now
-  assign rec_room = (OUT_CNT_W'(rec_count) + OUT_CNT_W'(out_rec_valid_r) + OUT_CNT_W'(dec_valid_r))
-      < OUT_CNT_W'(OUT_DEPTH);
-  assign req_room = (OUT_CNT_W'(req_count) + OUT_CNT_W'(out_req_valid_r) + OUT_CNT_W'(dec_valid_r))
-      < OUT_CNT_W'(OUT_DEPTH);
+  // Arrivals that push no record or request, classed from the registers a cycle ahead. A
+  // duplicate (N <= E) stays one while the channel runs, because E only grows and no decision
+  // can arm the channel again within two cycles. A packet above E of a channel with a
+  // re-examination pending is held or freed, which holds only while no decision that may
+  // move E is in flight on the channel, so that class is dropped on such a decision. Every
+  // other arrival may push a record. A session mismatch pushes nothing, so it is not compared.
+  always_comb begin
+    for (int l = 0; l < NUM_LINE; l++) begin
+      mode_e             arr_mode;
+      logic  [SEQ_W-1:0] arr_expected;
+      logic              arr_pending;
+      logic              arr_data;
+      arr_mode = state_r[i_arr[l].ch].mode;
+      arr_expected = state_r[i_arr[l].ch].expected;
+      arr_pending = state_r[i_arr[l].ch].pending;
+      arr_data = ((arr_mode == MODE_RUN) || (arr_mode == MODE_WAIT) ||
+                  (arr_mode == MODE_RECOVER)) && (i_arr[l].kind == ARR_DATA);
+      arr_decide_hazard[l] = dec_valid_r && !dec_no_record_r && (dec_ch_r == i_arr[l].ch);
+      arr_dup[l] = (i_arr[l].kind == ARR_DROP) || (arr_mode == MODE_ENDED) ||
+          (arr_data && (i_arr[l].seq_end <= arr_expected));
+      arr_held[l] = arr_data && arr_pending && (i_arr[l].seq > arr_expected) &&
+          !arr_decide_hazard[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_waited_r <= '0;
+      arr_dup_r <= '0;
+      arr_held_r <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LINE; l++) begin
+        arr_waited_r[l] <= i_arr_valid[l] && !o_arr_ready[l];
+        arr_dup_r[l] <= arr_dup[l];
+        arr_held_r[l] <= arr_held[l];
+      end
+    end
+  end
+
+  // the class holds for the offer that waited since it was made
+  always_comb begin
+    for (int l = 0; l < NUM_LINE; l++) begin
+      arr_no_record[l] = arr_waited_r[l] && (arr_dup_r[l] || (arr_held_r[l] && !arr_decide_hazard[l]));
+    end
+  end
+
+  // room for the pushes that each decision in flight may make and for the one picked now
+  assign rec_room = (OUT_CNT_W'(rec_count) + OUT_CNT_W'(out_rec_valid_r) +
+                     OUT_CNT_W'(dec_valid_r && !dec_no_record_r)) < OUT_CNT_W'(OUT_DEPTH);
+  assign req_room = (OUT_CNT_W'(req_count) + OUT_CNT_W'(out_req_valid_r) +
+                     OUT_CNT_W'(dec_valid_r && !dec_no_record_r)) < OUT_CNT_W'(OUT_DEPTH);
   always_comb begin
     for (int l = 0; l < NUM_LINE; l++) begin
       free_room[l] = (OUT_CNT_W'(free_count[l]) + OUT_CNT_W'(out_free_valid_r[l]) +
-                      OUT_CNT_W'(dec_valid_r)) < OUT_CNT_W'(OUT_DEPTH);
+                      OUT_CNT_W'(dec_valid_r && dec_free_r[l])) < OUT_CNT_W'(OUT_DEPTH);
     end
   end
-  assign room = rec_room && req_room && (&free_room);
 
-  // event pick
+  // event pick, each source with room for the pushes of its class
   assign src_req[EV_ARR_A] = i_arr_valid[LINE_A];
   assign src_req[EV_ARR_B] = i_arr_valid[LINE_B];
   assign src_req[EV_SERVICE] = |service_req_r;
   assign src_req[EV_TIMER] = |timer_req_r;
-  assign src_take = src_req & {NUM_SRC{room}};
+  assign src_take[EV_ARR_A] = src_req[EV_ARR_A] && free_room[LINE_A] &&
+      (arr_no_record[LINE_A] || (rec_room && req_room));
+  assign src_take[EV_ARR_B] = src_req[EV_ARR_B] && free_room[LINE_B] &&
+      (arr_no_record[LINE_B] || (rec_room && req_room));
+  assign src_take[EV_SERVICE] = src_req[EV_SERVICE] && rec_room && req_room && (&free_room);
+  assign src_take[EV_TIMER] = src_req[EV_TIMER] && rec_room && req_room;
 
   bnt_rr_arb #(
       .N(NUM_SRC)
@@ -265,6 +326,8 @@ module bnt_feed_seq
   );
 
   assign pick_src = ev_src_e'(pick_src_idx);
+  assign pick_no_record = (src_gnt[EV_ARR_A] && arr_no_record[LINE_A]) ||
+      (src_gnt[EV_ARR_B] && arr_no_record[LINE_B]);
   assign pick_arr = src_gnt[EV_ARR_B] ? i_arr[LINE_B] : i_arr[LINE_A];
 
   always_comb begin
@@ -321,11 +384,16 @@ module bnt_feed_seq
   // channel state of the pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_valid_r <= 1'b0;
-      dec_same_r  <= 1'b0;
+      dec_valid_r     <= 1'b0;
+      dec_same_r      <= 1'b0;
+      dec_no_record_r <= 1'b0;
+      dec_free_r      <= '0;
     end else begin
-      dec_valid_r <= pick;
-      dec_same_r  <= pick && pick_same;
+      dec_valid_r        <= pick;
+      dec_same_r         <= pick && pick_same;
+      dec_no_record_r    <= pick && pick_no_record;
+      dec_free_r[LINE_A] <= src_gnt[EV_ARR_A] || src_gnt[EV_SERVICE];
+      dec_free_r[LINE_B] <= src_gnt[EV_ARR_B] || src_gnt[EV_SERVICE];
     end
   end
 
@@ -491,7 +559,7 @@ module bnt_feed_seq
       end
       out_gcnt_r <= '0;
       out_gcnt_r[CNT_RETX_TIMEOUT] <= dec_valid_r && timeout;
-      out_gcnt_r[CNT_SEQ_STALL] <= (|src_req) && !room;
+      out_gcnt_r[CNT_SEQ_STALL] <= (|src_req) && !(|src_take);
       out_drained_r <= dec_valid_r && drained;
     end
   end
@@ -620,7 +688,29 @@ module bnt_feed_seq
   a_pick_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(src_gnt));
   a_pick_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> (src_gnt & ~src_take) == '0);
+
+  // every push of a decision was counted in the room of its pick
+  a_rec_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_valid_r && (rec_valid || req_valid) |-> !dec_no_record_r);
+  a_free_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_valid_r && free_valid |-> dec_free_r[free_line]);
+
+  // an arrival classed as pushing no record leaves E, the mode and the pending flag alone
+  a_no_record_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_valid_r && dec_no_record_r |->
+      (state_out.expected == state_in.expected) && (state_out.mode == state_in.mode) &&
+      (state_out.pending == state_in.pending) && (timer_op == TIMER_KEEP));
+
+  // an arrival that pushes no record waits for no record or request room
+  for (genvar l = 0; l < NUM_LINE; l++) begin : g_class_check
+    a_no_record_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arr_valid[l] && arr_no_record[l] && free_room[l] |-> pick);
+  end
 
   // arrival handshake
   for (genvar l = 0; l < NUM_LINE; l++) begin : g_arr_check

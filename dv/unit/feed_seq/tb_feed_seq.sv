@@ -1025,7 +1025,7 @@ module tb_feed_seq;
           arr_valid[1],
           arr_ready[1],
           arr[1].seq,
-          u_dut.room,
+          u_dut.rec_room,
           rec_valid,
           rec_ready
       );
@@ -1085,7 +1085,7 @@ module tb_feed_seq;
           arr_ready[1],
           arr[1].seq,
           u_dut.src_gnt,
-          u_dut.room
+          u_dut.rec_room
       );
   end
 
@@ -1426,6 +1426,52 @@ module tb_feed_seq;
     expect_state(FR3_CH, MODE_RUN, 104, "fr3");
     for (int c = 0; c < NUM_CH - 2; c++) expect_state(c, MODE_RUN, 5, "fr3 others");
     srv_silent = 1'b0;
+    all_off();
+  endtask
+
+  // Records stalled in the catch-up of one channel. The record queue fills with the forwarded
+  // packets and the re-examination waits for room, while duplicates and packets above E that
+  // are held behind the pending re-examination are still taken from both lines.
+  task automatic test_record_room();
+    localparam int ROOM_CH = 14;
+    localparam int HELD = 8;
+    localparam int AHEAD = 6;
+    int taken[NUM_LINE];
+    set_global(20000, 300, 2, 16);
+    config_ch(ROOM_CH, 1'b0, 1'b0, 0, 2000);
+    enable_ch(ROOM_CH);
+    for (int k = 1; k <= HELD; k++) send(0, ROOM_CH, ARR_DATA, SEQ_W'(k), 1);
+    wait_idle("record room setup");
+    expect_state(ROOM_CH, MODE_WAIT, 0, "record room setup");
+
+    stall_rec = 1'b1;
+    send(1, ROOM_CH, ARR_DATA, 0, 1);
+    idle(40);
+    if (!m_pending[ROOM_CH] || m_e[ROOM_CH] < 4 || m_e[ROOM_CH] > HELD)
+      fail($sformatf(
+           "record room: E %0d pending %0b with records stalled", m_e[ROOM_CH], m_pending[ROOM_CH]
+           ));
+    for (int k = 1; k < int'(m_e[ROOM_CH]); k++) send(1, ROOM_CH, ARR_DATA, SEQ_W'(k), 1, 1'b1);
+    for (int k = HELD + 1; k <= HELD + AHEAD; k++) send(0, ROOM_CH, ARR_DATA, SEQ_W'(k), 1);
+    for (int l = 0; l < NUM_LINE; l++) taken[l] = 0;
+    for (int t = 0; t < 60; t++) begin
+      step();
+      for (int l = 0; l < NUM_LINE; l++) if (arr_ready[l]) taken[l]++;
+    end
+    if (taken[0] != AHEAD || fifo[0].size() != 0 || fifo[1].size() != 0 || sched[1].size() != 0)
+      fail($sformatf(
+           "record room: %0d of %0d packets above E taken, %0d and %0d arrivals waiting",
+           taken[0],
+           AHEAD,
+           fifo[0].size(),
+           fifo[1].size()
+           ));
+    if (m_list[ROOM_CH][0].size() == 0 || !m_pending[ROOM_CH])
+      fail("record room: the catch-up ended with records stalled");
+
+    stall_rec = 1'b0;
+    wait_idle("record room");
+    expect_state(ROOM_CH, MODE_RUN, HELD + AHEAD + 1, "record room");
     all_off();
   endtask
 
@@ -1783,6 +1829,7 @@ module tb_feed_seq;
     test_learning();
     test_end();
     test_off_rearm();
+    test_record_room();
     test_random("line arbitration", 20000, 400, 600, 2, 64, 200, 20, 0, 30, 1'b1);
     test_random("losses", 20000, 100, 400, 2, 0, 60, 30, 30, 40, 1'b0);
     test_random("small windows", 10000, 0, 50, 1, 8, 20, 40, 50, 50, 1'b0);
