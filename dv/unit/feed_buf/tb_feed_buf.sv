@@ -211,6 +211,8 @@ module tb_feed_buf;
   int cov_two_frees;
   int cov_read_blocked;
   int blocked_run;
+  int pkt_first_cycle;
+  int pkt_wait_max;
   int blocked_max;
   int cov_prefetch_low;
   int cov_return;
@@ -449,6 +451,19 @@ module tb_feed_buf;
             handed_m[p.line][s]--;
           end
           read_cells++;
+          // a packet read with cell_ready high waits at most one cycle a cell
+          if (n == 0) pkt_first_cycle = cycle;
+          if (in_window && ready_pct == 100 && n == p.cells.size() - 1 && n > 0) begin
+            if (cycle - pkt_first_cycle - n > pkt_wait_max)
+              pkt_wait_max = cycle - pkt_first_cycle - n;
+            if (cycle - pkt_first_cycle > 2 * n)
+              `TB_ERR($sformatf(
+                      "packet %0d of %0d cells read over %0d cycles",
+                      p.id,
+                      n + 1,
+                      cycle - pkt_first_cycle + 1
+                      ))
+          end
           // the reader's phase moves where two cells in a row share a sub-bank
           if (in_window) begin
             win_reads++;
@@ -814,11 +829,12 @@ module tb_feed_buf;
       refused[l] = 0;
       gap_left[l] = 0;
     end
-    win_reads   = 0;
-    win_events  = 0;
+    win_reads = 0;
+    win_events = 0;
     prev_rd_sub = -1;
     blocked_run = 0;
     blocked_max = 0;
+    pkt_wait_max = 0;
   endtask
 
   // sub-bank 0 full while sub-bank 1 has cells, the design review's row FR2
@@ -884,6 +900,8 @@ module tb_feed_buf;
     int phase_lost;
     int phase_events;
     int phase_wait;
+    int rate_pkt_wait;
+    int phase_pkt_wait;
     int paced_lost;
     int paced_events;
     int alone_lost;
@@ -900,6 +918,8 @@ module tb_feed_buf;
     resets = 0;
     in_window = 0;
     even_cells = 0;
+    pkt_first_cycle = 0;
+    pkt_wait_max = 0;
     blocked_run = 0;
     blocked_max = 0;
     run_left = 0;
@@ -960,6 +980,7 @@ module tb_feed_buf;
     if (exp_pkt.size() == 0 || rate_lost > rate_events + RATE_SLACK)
       `TB_ERR($sformatf("reader lost %0d cycles for %0d phase changes", rate_lost, rate_events))
     rate_wait = blocked_max;
+    rate_pkt_wait = pkt_wait_max;
     drain("line-rate window");
 
     // Both lines write every cycle, and line A starts each frame on the sub-bank where its last
@@ -974,10 +995,11 @@ module tb_feed_buf;
     line_on[LINE_A] = 1;
     line_on[LINE_B] = 1;
     run_window(PHASE_WINDOW);
-    phase_rate   = real'(win_reads) / real'(PHASE_WINDOW);
-    phase_lost   = PHASE_WINDOW - win_reads;
+    phase_rate = real'(win_reads) / real'(PHASE_WINDOW);
+    phase_lost = PHASE_WINDOW - win_reads;
     phase_events = win_events;
-    phase_wait   = blocked_max;
+    phase_wait = blocked_max;
+    phase_pkt_wait = pkt_wait_max;
     if (win_writes[LINE_A] != PHASE_WINDOW || phase_events < PHASE_WINDOW / MAX_CELLS ||
         exp_pkt.size() == 0 || phase_lost > RATE_SLACK)
       `TB_ERR($sformatf(
@@ -1027,6 +1049,8 @@ module tb_feed_buf;
         phase_rate, phase_lost, phase_events);
     $display("rates: longest wait of the reader for a write, %0d cycles at line rate, %0d by phase",
              rate_wait, phase_wait);
+    $display("rates: most cycles lost within one packet read, %0d at line rate, %0d by phase",
+             rate_pkt_wait, phase_pkt_wait);
     $display(
         "rates: reader on bank A at the input contract %0.3f cells/cycle, %0d lost at %0d changes",
         paced_rate, paced_lost, paced_events);
