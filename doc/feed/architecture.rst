@@ -236,9 +236,10 @@ counted as OVF_CELLS, unless a row above it in the outcome table applies at its 
 reserves only when both sub-banks have room, and bnt_feed_buf asserts that it does.
 
 The slot is reserved at admission because a frame whose cells are written must always be
-able to push its arrival. A full record queue stalls the sequencer, the arrival FIFO then
-fills, and further frames are refused at admission, where their loss is counted and handled
-like any other loss.
+able to push its arrival. A full record queue holds an arrival that may push a record at the
+head of the arrival FIFO, the FIFO then fills behind it, and further frames are refused at
+admission, where their loss is counted and handled like any other loss. Arrivals that push
+no record are not held by the record queue (see Events).
 
 Realignment and cell writes
 ---------------------------
@@ -293,19 +294,33 @@ found by following the links from the first.
 Sub-bank ports
 --------------
 
-Each sub-bank serves one access a cycle. Writes have priority. A line writing one cell a cycle
-uses each sub-bank every other cycle, and a packet read at one cell a cycle does the same, so
-the reader takes the cycles that the writes leave. A two-entry write queue per sub-bank
-absorbs a clash of phase. A read of a sub-bank waits while a write to it is queued, so a read
-never sees a cell before its write.
+Each sub-bank serves one access a cycle. A line writing one cell a cycle uses each sub-bank
+every other cycle, and a packet read at one cell a cycle does the same. Cell writes pass
+through a three-entry write queue per sub-bank and reach the macro one cycle or more after
+they are presented. The packet read goes first when the queue holds one write, or two writes
+and no new write arrives in the cycle, provided that no queued write is to the cell being
+read. Otherwise the oldest queued write goes first. A queue therefore holds at most two
+writes at the start of a cycle, and a read never sees a cell before its write, which is
+checked by comparing the read's cell with the queue's head and tail.
+
+When a frame starts on the sub-bank where the frame before it ended, the line writes that
+sub-bank in two cycles in a row, and the phase of its writes moves by one cycle. The queue
+takes the extra write and drains it a cycle later, so the reader keeps one cell a cycle through
+the change. While both lines write a cell every cycle, the two sub-banks of the line's bank are
+fully used, and a run of changes that all land on one sub-bank, or a read that meets a full
+queue at the reader's own change of sub-bank between two packets, makes the read wait a cycle.
+The buffer unit testbench measures one cell a cycle, less the first read, with a change of
+phase at every frame, and 0.980 to 0.986 cells a cycle with random start sub-banks
+(unit/feed_buf, run by make test).
 
 Reader and walker
 -----------------
 
 The reader takes a packet from bnt_feed_out (line, first cell, cell count), follows its links
 and streams its cells in order at one cell a cycle while cell_ready is high, with cell_last on
-the last. It frees each cell as it reads it. The buffering between the macros' read and
-cell_ready is left to bnt_feed_buf's design.
+the last, except for the waits for queued writes described under Sub-bank ports. It frees each
+cell as it reads it. The buffering between the macros' read and cell_ready is left to
+bnt_feed_buf's design.
 
 Each bank has a walker, which takes packets from its free queue (FREE_DEPTH entries) and
 frees one cell a cycle by following the links. It uses no data port, so dropping packets
@@ -355,10 +370,35 @@ An event comes from one of four sources: an arrival from line A, an arrival from
 re-examination, and a timer expiry. A re-examination is due for a channel whose E moved while it
 held packets, and an expiry for a channel whose timer ran out. Each of these two sources keeps a
 flag per channel (pending and expired) and offers one channel at a time, picked from the
-registered flags, which are a cycle old. A round robin among the ready sources picks one event a
-cycle. An event is picked only while the record queue and both free queues can take its pushes,
-so the pushes of a decision always fit. A full record queue stalls the sequencer, and nothing
-else does.
+registered flags, which are a cycle old. A round robin among the sources that can be taken
+picks one event a cycle. A source can be taken only while the queues can take every push
+that its event may make, counting the pushes that the decisions in flight may make, so the
+pushes of a decision always fit. A timer expiry may push a record or a request, and a
+re-examination a record, a request or a free on either line. An arrival may push a record, a
+request and a free on its own line, unless it is classed as pushing no record.
+
+An arrival is classed from the channel's registered state in the cycle after it is first
+offered, because its offer is then known to be stable, and is used in the next cycle. It
+pushes no record or request, and waits only for room in its line's free queue, when it is
+one of these:
+
+* an ARR_DROP, or any packet of an ENDED channel;
+* a data packet with N <= E of a channel in RUN, WAIT or RECOVER (a duplicate, or an
+  ERR_SESSION);
+* a data packet with S > E of a channel in RUN, WAIT or RECOVER with a re-examination
+  pending, which is held, or freed as OVF_HOLD or as a duplicate retransmission, and takes no
+  gap decision while the re-examination is pending.
+
+The state can be two decisions old when the class is used. The first two classes hold whatever
+those decisions were, because E only grows while a channel runs, and a channel is armed again,
+which can lower E, only after it has been OFF for longer than two cycles. The third holds only
+while neither of those decisions is on the same channel and may push a record, since such a
+decision can move E past S or end the re-examination, so the class is dropped in that case. A
+session that differs pushes nothing, so the session is not compared. SEQ_STALL counts the
+cycles in which some source has an event and none can be taken. A long catch-up of one channel
+therefore holds only the line whose next arrival is forwarded, while duplicates and packets
+held behind the catch-up keep flowing, and an arrival FIFO fills only behind an arrival that
+may push a record.
 
 Pipeline
 --------
@@ -527,4 +567,9 @@ Assertions
 ==========
 
 Besides the handshake and FIFO assertions of each unit, bnt_feed_buf asserts that every
-reservation fits in both sub-banks, and bnt_feed_seq that every gap decision has G > E.
+reservation fits in both sub-banks, that a write queue holds at most two writes at the start
+of a cycle and that a read never passes a queued write to its cell. bnt_feed_seq asserts that
+every gap decision has G > E, that every record, request and free push of a decision was
+counted in the room of its pick, that an arrival classed as pushing no record leaves E, the
+mode, the pending flag and the timer alone, and that an arrival so classed with room in its
+free queue is picked.

@@ -488,15 +488,38 @@ Bounds
 ------
 
 With records always ready, a gap opened at E (a line past E, and E not moving) ends by a data
-or a gap record at E within SKEW_WINDOW + R x RETX_TIMEOUT + 256 cycles, where R is
-RETX_RETRIES + 1 when CH_CTRL.RETX is set and 0 when it is clear. The constant 256 allows 192
-cycles for a full record queue ahead of the gap record to leave (8 records of at most 24
-beats, at one beat a cycle) and 64 cycles for the expiry to be picked and decided and for the
-header beat to be formed. Where the channel's held cells exceed CH_HOLD_LIMIT, the bound is
-256 cycles from the arrival of the packet that took them over the limit. The bound is for one
-E. A gap longer than RETX_MAX_COUNT that the server answers in parts moves E at every answer,
-which restarts the timeout and the retry count, so such a gap has a bound for each part and
-none for the whole.
+or a gap record at E within SKEW_WINDOW + R x RETX_TIMEOUT + (R + 1) x W cycles, where R is
+RETX_RETRIES + 1 when CH_CTRL.RETX is set and 0 when it is clear, and W depends on the number
+of channels:
+
+W = 48 x (3 x NUM_CH + 14) + NUM_CH = 48 x 110 + 32 = 5,312 cycles at NUM_CH = 32
+
+(962 cycles at NUM_CH = 2). A gap is decided by at most R + 1 timer expiries, the skew
+window's and one at each RETX_TIMEOUT. W bounds the time from one expiry to its decision, and
+from the last expiry to the header beat of the gap record that it pushes. The timer restarts
+at the decision, so the waits of the R + 1 expiries add. W counts records of at most
+MAX_CELLS + 1 = 24 beats, each sent within 48 cycles (one beat a cycle, and at most one cycle
+a cell that the buffer's reader waits for a queued cell write). The records that W allows for
+are these:
+
+* 14 records ahead of the expiry when its timer runs out: 8 in the record queue, 4 in the
+  sequencer's pipeline and output queue, one being sent, and one record's time for the
+  pipeline from the expiry to the record stream.
+* The events picked before the expiry. The timer source offers its channels in round robin,
+  so at most NUM_CH - 1 other expiries are picked first, each pushing at most a gap record of
+  one beat. The four event sources are picked in round robin among those with room for their
+  pushes, so before each of these NUM_CH expiries at most one arrival of each line and one
+  re-examination that can push a record are picked, each a record of up to 24 beats
+  (3 x NUM_CH records). Events that push no record can be picked in between and add no beats.
+
+Where the channel's held cells exceed CH_HOLD_LIMIT, the decision of the arrival that took
+them over the limit pushes the gap record, and its header beat leaves within
+48 x (14 + 4 x ARR_DEPTH) = 2,208 cycles of that packet's last beat. This allows for the 14
+records above and for at most ARR_DEPTH arrivals of its line up to and including it, before
+each of which at most three other events are picked. The bound is for one E. A gap longer
+than RETX_MAX_COUNT that the server answers in parts moves E at every answer, which restarts
+the timeout and the retry count, so such a gap has a bound for each part and none for the
+whole.
 
 Skew
 ----
@@ -674,6 +697,13 @@ Where requests meet
        channel is pending
      - No gap decision is taken until the re-examination has ended. If E moved, the window
        and the retry count restart. Otherwise the gap decision is taken then.
+   * - The record queue is full while arrivals wait
+     - An arrival that cannot push a record or a request does not wait for room for them: a
+       duplicate (N <= E of a channel in RUN, WAIT or RECOVER), a data packet with S > E of
+       such a channel whose re-examination is pending, a packet of an ENDED channel and an
+       ARR_DROP. It waits only for room in its line's free queue. Every other event waits
+       until the record, request and free pushes that it can make have room, so the line of
+       an arrival that can push a record is held while the record queue is full.
    * - The first packets of an ARMED channel that learns its session arrive on both lines
        together
      - The packet decided first sets the session and E, and the other is decided against them
@@ -1006,7 +1036,8 @@ cycles. Counters 0 to 15 are line A's and 16 to 31 line B's, in this order:
      - cycles with o_rec_tvalid high and i_rec_tready low
    * - 7
      - SEQ_STALL
-     - cycles in which the sequencer had an event and was held by a full queue
+     - cycles in which the sequencer had events and none could be taken for lack of room in
+       a queue
 
 Performance
 ===========
