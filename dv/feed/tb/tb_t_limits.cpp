@@ -39,8 +39,8 @@ uint64_t drops(const Counters& counters) {
 }
 
 // the exchange sends one packet of every channel per slot, in a new order each slot; each round
-// loses a slot of one-message packets on both lines, sends another such slot that opens all 32
-// gaps, then slots of packets of the largest size
+// loses a slot of one-message packets on both lines, sends a slot of short packets that opens
+// all 32 gaps, then slots of packets of the largest size
 class SlotExchange {
  public:
   SlotExchange(Env& env, int64_t lag, uint64_t rounds, int heavy_slots)
@@ -71,6 +71,7 @@ class SlotExchange {
     return true;
   }
 
+  int open_messages = 1;
   std::array<uint64_t, kNumChannels> next{};
   std::vector<LostPacket> lost;
   // index into lost of the first loss of every round
@@ -99,7 +100,7 @@ class SlotExchange {
     PacketPlan plan;
     plan.channel = order_[position_];
     plan.seq = next[plan.channel];
-    int want = kind < 2 ? 1 : rng_.range(30, 60);
+    int want = kind == 0 ? 1 : kind == 1 ? open_messages : rng_.range(30, 60);
     plan.count = env_.streams.fit(plan.channel, plan.seq, want, max_payload(plan.ihl));
     next[plan.channel] += plan.count;
     if (kind == 0) {
@@ -255,24 +256,33 @@ FEED_TEST(t_line_rate_one, 800000) {
 
 // every channel loses the same slot on both lines, round after round, and its gap is reported
 // within the bound; line B trails past the window, so that every window runs out. Seed 1 has
-// retransmission off, other seeds ask a silent server, whose timeouts then run out together too.
+// retransmission off, seed 3 a hold limit that the packet opening each gap passes, and other
+// seeds ask a silent server, whose timeouts then run out together too.
 FEED_TEST(t_bounded_loss_all, 400000) {
-  bool retx = env.options().seed != 1;
+  bool limited = env.options().seed == 3;
+  bool retx = env.options().seed != 1 && !limited;
   int64_t lag = retx ? 500 : 1200;
-  env.settings.skew_window = retx ? 300 : 1000;
+  env.settings.skew_window = retx ? 300 : limited ? 4000 : 1000;
   env.settings.retx_timeout = 300;
   env.settings.retx_retries = 2;
   env.start();
-  for (int c = 0; c < kNumChannels; c++) env.enable(c, false, retx);
+  for (int c = 0; c < kNumChannels; c++) {
+    if (limited) env.settings.channels[c].hold_limit = 2;
+    env.enable(c, false, retx);
+  }
   env.server.policy.silent = true;
   env.accounting.model_lines_free = true;
   env.accounting.model_unless_overflow = true;
 
+  // packets of 8 messages take at least 3 cells, over the hold limit
   SlotExchange exchange(env, lag, sized(env, 32, 300), 2);
+  exchange.open_messages = limited ? 8 : 1;
   exchange.run(40000000);
   env.finish();
 
-  const uint64_t bound = env.settings.gap_bound(retx);
+  // past the hold limit the bound runs from the last beat of the packet that passed it
+  const uint64_t arrival_depth = 8;
+  const uint64_t bound = limited ? 48 * (14 + 4 * arrival_depth) : env.settings.gap_bound(retx);
   std::vector<GapTimes> times = gap_times(env, exchange.lost);
   Spread life;
   uint64_t over = 0;
@@ -335,7 +345,7 @@ FEED_TEST(t_bounded_loss_all, 400000) {
   }
   const Counters& counters = env.last_counters;
   note(env, "%s, %zu rounds of 32 gaps opening within %llu cycles, %llu packets a line, %llu gap records, OVF_CELLS %llu and %llu, OVF_HOLD %llu and %llu, %llu SEQ_STALL cycles",
-       retx ? "silent server" : "retransmission off", exchange.rounds.size(), static_cast<unsigned long long>(spread),
+       retx ? "silent server" : limited ? "hold limit 2 cells" : "retransmission off", exchange.rounds.size(), static_cast<unsigned long long>(spread),
        static_cast<unsigned long long>(exchange.packets), static_cast<unsigned long long>(env.checker.gap_records),
        static_cast<unsigned long long>(counters[line_counter(0, kOvfCells)]),
        static_cast<unsigned long long>(counters[line_counter(1, kOvfCells)]),
