@@ -9,9 +9,11 @@ a failing case. Rows FN1 to FN4 are smaller points taken into the architecture f
 check, each given here with the case it guards against. Every fix is part of the design and of
 the Benitoite feed handler interface.
 
-The covering tests are named here and run with the verification work, so the last column
-says what is planned, not what has passed. The protocol and pipeline models are run by
-``make model``.
+Rows FR8 to FR10 come from the same kind of check, made later on the RTL, and changed the
+design. The last column names the covering tests and what was run of them on the RTL as it
+now stands. Harness tests (t\_ names) run in make test from the harness's default list, in
+Verilator and in the second simulator, and unit testbenches (unit/ names) in both
+simulators on seeds 1 to 3. The protocol and pipeline models are run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +34,7 @@ says what is planned, not what has passed. The protocol and pipeline models are 
      - An arrival slot is reserved at admission together with the cells, heartbeats
        included. A frame that cannot get one is not admitted, is counted as OVF_CELLS and is
        handled as a loss.
-     - t_rec_stall, t_backpressure
+     - t_rec_stall and t_backpressure passed.
    * - FR2
      - Channel 1 is held behind a gap on line A while channel 2 flows on the same line in
        frames of three cells. Once channel 1's held cells fill sub-bank 0, sub-bank 1 still
@@ -42,7 +44,7 @@ says what is planned, not what has passed. The protocol and pipeline models are 
      - Free cells are counted per sub-bank. A packet starts on the sub-bank with more free
        cells and is admitted only if ceil(k/2) cells can be reserved there and floor(k/2) in
        the other.
-     - t_subbank_full, the buffer unit testbench (unit/feed_buf)
+     - t_subbank_full and the buffer unit testbench (unit/feed_buf) passed.
    * - FR3
      - Retransmission is off and E = 100. Line A holds [101,102) and [102,103). Line B
        forwards [100,101) and [101,102), so E = 102, while the channel's re-examination waits
@@ -53,7 +55,8 @@ says what is planned, not what has passed. The protocol and pipeline models are 
      - No gap decision (definite gap, hold limit, expiry) is taken while a re-examination of
        the channel is pending. The re-examination first drops heads that end at or below E
        and forwards a head that covers E. An assertion checks G > E at every gap decision.
-     - t_fr3, the sequencer unit testbench (unit/feed_seq), make model
+     - t_fr3 and the sequencer unit testbench (unit/feed_seq, its FR3 case included) passed,
+       and make model's channel and pipeline models of the feed handler found no error.
    * - FR4
      - The line arbitration test loses 0.1% of packets on each line independently, so a
        packet is lost on both lines with probability 1e-6 and about 18% of runs of 200,000
@@ -62,28 +65,69 @@ says what is planned, not what has passed. The protocol and pipeline models are 
      - serious
      - The line arbitration test draws no loss common to both lines. The retransmission test
        draws 0.05% of packets lost on both lines explicitly, and 0.1% more on one line.
-     - t_line_rate, t_retx
+     - t_line_rate (seeds 1 to 3) and t_retx (seeds 1 and 2) passed.
    * - FR5
      - A heartbeat with S above E is taken and raises L, but it ends in neither a record nor
        a drop, so the rule that every frame has exactly one outcome fails for it.
      - minor
      - Heartbeat and end packets that are taken end as CONTROL, an outcome with its own
        counter.
-     - t_heartbeat_gap, and the end-of-test accounting of every test (FRAMES equals the sum
-       of the outcome counters)
+     - t_heartbeat_gap passed, and so did the end-of-test accounting (FRAMES equals the sum
+       of the outcome counters) of every harness test.
    * - FR6
      - A channel ends at E = 5,000,000 and is armed again with E = 1. The lines' early
        duplicate check still compares against the old E and drops the new session's frames.
      - minor
      - After arming, the early check is off for the channel until its new E is visible to
        both lines.
-     - t_off_rearm
+     - t_off_rearm passed.
    * - FR7
      - While records are stalled for 10,000 cycles no gap record can leave, so every gap open
        in that time outlives the gap bound.
      - minor
      - The gap bound, and the proof that checks it, assume records always ready.
-     - t_bounded_loss
+     - t_bounded_loss passed.
+   * - FR8
+     - One channel runs at the input contract on both lines, with line B 425 cycles behind.
+       Line A loses a packet, holds every later one until B's copy fills the gap, and the
+       re-examinations then forward the held packets one a decision and fill the record
+       queue. The sequencer took no event while the record queue lacked room, so B's
+       duplicates and A's new packets, which push no record, waited as well. A catch-up
+       longer than the arrival FIFOs absorb then refuses frames as OVF_CELLS.
+     - serious
+     - An arrival is classed a cycle after it is offered. A duplicate, a packet above E held
+       behind a pending re-examination, an ARR_DROP and a packet of an ENDED channel wait
+       only for room in their line's free queue, and a timer expiry waits for no free room.
+       Assertions check that every push was counted in the room of its pick and that a packet
+       so classed leaves E and the mode alone.
+     - The sequencer unit testbench's record-room case (records stalled in a catch-up, the
+       packets above E and the duplicates taken from both lines) passed, and failed on the RTL
+       before the change with none of 6 packets taken. t_line_rate_one (seeds 1 and 2, in
+       Verilator only) passed, as it did before the change, so it does not reach the fault.
+   * - FR9
+     - Both lines write a cell every cycle and the reader reads bank A. A frame that starts on
+       the sub-bank where the one before it ended writes that sub-bank in two cycles in a row.
+       The read waited for every queued write, so the reader lost a cycle at each change of
+       the write phase and read 0.950 cells a cycle, against one in the architecture.
+     - minor
+     - The read goes ahead of queued writes to other cells, and the write queues have three
+       entries, so that a change of the write phase is taken up by the queue. The read still
+       waits where the changes pile up on one sub-bank while the bank's ports are fully used.
+     - The buffer unit testbench's window with a change of phase at every frame passed, at
+       0.997 to 0.998 cells a cycle (3 or 4 cycles lost, 3 of them to the first read), and
+       lost 150 cycles on the RTL before the change. Its line-rate window reads 0.980 to 0.986
+       cells a cycle.
+   * - FR10
+     - All 32 channels lose the same packet on both lines and the server is silent. The
+       expiries are picked in round robin with arrivals and re-examinations, each of which can
+       push a record of 24 beats, so the last channel's gap record can wait behind 96 such
+       records and 31 gap records, far beyond the gap bound's constant of 256 cycles.
+     - serious
+     - The bound allows R + 1 waits of W = 48 x (3 x NUM_CH + 14) + NUM_CH cycles, which is
+       5,312 cycles at 32 channels (interface, section Bounds).
+     - t_bounded_loss_all (seeds 1 and 2, in Verilator only) passed with gaps of at most
+       1,280 and 1,506 cycles against bounds of 6,312 and 22,448, and t_bounded_loss
+       passed.
    * - FN1
      - A channel is turned off with packets on its lists and armed again with a new start. If
        the lists were kept, the new session would find the old packets at their heads, and
@@ -91,14 +135,14 @@ says what is planned, not what has passed. The protocol and pipeline models are 
      - serious
      - Turning a channel off frees its held packets (DRAIN). Setting ENABLE arms it only once
        both lists are empty.
-     - t_off_rearm
+     - t_off_rearm passed.
    * - FN2
      - An end packet is taken while a gap below its S is open. If only the end packet's own
        decision could send the end record, the channel would never end when a later forward,
        re-examination or gap record moves E to the end.
      - minor
      - The end record is sent by whichever decision moves E to the stored end.
-     - t_end_session
+     - t_end_session passed.
    * - FN3
      - Line B runs 400 cycles behind line A with a skew window of 425 cycles. A loses 100 and
        then 130. B's copy of 100 fills the first gap 400 cycles after the window started and
@@ -106,7 +150,7 @@ says what is planned, not what has passed. The protocol and pipeline models are 
        so a needless request or gap record is made.
      - minor
      - The window restarts at every advance of E.
-     - t_timer_fill
+     - t_timer_fill passed.
    * - FN4
      - A re-examination pops a list head and forwards it. An event of the same channel in the
        next cycle read the hold store before the pop, so it still sees that head and
@@ -114,7 +158,8 @@ says what is planned, not what has passed. The protocol and pipeline models are 
      - serious
      - The bypass of the previous cycle's write covers both list heads, including a head just
        popped or pushed.
-     - make model (the sequencer pipeline model)
+     - make model's sequencer pipeline model (bnt_feed_pipe) found no error in 1,078,613
+       states.
 
 Budgets
 =======
@@ -160,7 +205,8 @@ F = P + 62, for P payload bytes.
      - 116 of 128
      - 425 / 3.67 = 116 one-cell packets of one channel held over a skew of 425 cycles, in
        116 of 512 cells
-   * - gap bound constant
-     - 256 cycles
-     - 8 records x 24 beats = 192 cycles for a full record queue ahead of the gap record,
-       + 64 cycles for the expiry's pick and decision and the header beat = 256
+   * - gap bound wait W
+     - 5,312 cycles
+     - 48 x (3 x 32 + 14) + 32 = 5,312 at 32 channels, a record of 24 beats taking at most
+       48 cycles (interface, section Bounds). The constant of 256 cycles given before allowed
+       for 8 records ahead of the gap record and no other channel's expiry.
