@@ -104,57 +104,57 @@ module tb_feed_seq;
     logic [NCELL_W-1:0]   cells;
   } mdesc_t;
 
-  mode_e                     m_mode         [  NUM_CH];
-  logic      [    SEQ_W-1:0] m_e            [  NUM_CH];
-  logic      [    SEQ_W-1:0] m_l            [  NUM_CH] [NUM_LINE];
-  logic                      m_end_valid    [  NUM_CH];
-  logic      [    SEQ_W-1:0] m_end_seq      [  NUM_CH];
-  int                        m_retry        [  NUM_CH];
-  int                        m_held         [  NUM_CH];
-  logic      [SESSION_W-1:0] m_session      [  NUM_CH];
-  logic                      m_learned      [  NUM_CH];
-  logic                      m_pending      [  NUM_CH];
-  mdesc_t                    m_list         [  NUM_CH] [NUM_LINE] [$];
-  logic                      m_timer_on     [  NUM_CH];
-  int                        m_timer_start  [  NUM_CH];
-  int                        m_timer_window [  NUM_CH];
-  int                        m_settle       [  NUM_CH];
-  logic      [ NUM_LINE-1:0] m_quiet        [  NUM_CH];
-  int                        m_gen          [  NUM_CH];
-  int                        m_desc_used    [NUM_LINE];
-  int                        m_armed_at     [  NUM_CH];
-  int                        m_off_since    [  NUM_CH];
+  mode_e                     m_mode          [  NUM_CH];
+  logic      [    SEQ_W-1:0] m_e             [  NUM_CH];
+  logic      [    SEQ_W-1:0] m_l             [  NUM_CH] [NUM_LINE];
+  logic                      m_end_valid     [  NUM_CH];
+  logic      [    SEQ_W-1:0] m_end_seq       [  NUM_CH];
+  int                        m_retry         [  NUM_CH];
+  int                        m_held          [  NUM_CH];
+  logic      [SESSION_W-1:0] m_session       [  NUM_CH];
+  logic                      m_learned       [  NUM_CH];
+  logic                      m_pending       [  NUM_CH];
+  mdesc_t                    m_list          [  NUM_CH] [NUM_LINE] [$];
+  logic                      m_timer_on      [  NUM_CH];
+  int                        m_timer_start   [  NUM_CH];
+  int                        m_timer_window  [  NUM_CH];
+  int                        m_settle        [  NUM_CH];
+  logic      [ NUM_LINE-1:0] m_quiet         [  NUM_CH];
+  int                        m_gen           [  NUM_CH];
+  int                        m_desc_used     [NUM_LINE];
+  int                        m_armed_at      [  NUM_CH];
+  int                        m_off_since     [  NUM_CH];
 
   // expected outputs
-  record_t                   exp_rec        [  NUM_CH] [       $];
-  free_t                     exp_free       [NUM_LINE] [       $];
-  retx_req_t                 exp_req        [  NUM_CH] [       $];
-  logic      [ LINE_CNT-1:0] exp_cnt        [NUM_LINE];
+  record_t                   exp_rec         [  NUM_CH] [       $];
+  free_t                     exp_free        [NUM_LINE] [       $];
+  retx_req_t                 exp_req         [  NUM_CH] [       $];
+  logic      [ LINE_CNT-1:0] exp_cnt         [NUM_LINE];
   logic                      exp_drained;
   logic                      exp_timeout;
-  logic      [ LINE_CNT-1:0] ev_cnt         [NUM_LINE];
+  logic      [ LINE_CNT-1:0] ev_cnt          [NUM_LINE];
   logic                      ev_drained;
   logic                      ev_timeout;
   int                        ev_counts;
 
   // records as they left, for the tiling check
-  logic      [    SEQ_W-1:0] tile_next      [  NUM_CH];
-  logic                      tile_on        [  NUM_CH];
-  logic                      tile_ended     [  NUM_CH];
+  logic      [    SEQ_W-1:0] tile_next       [  NUM_CH];
+  logic                      tile_on         [  NUM_CH];
+  logic                      tile_ended      [  NUM_CH];
 
   // traffic
-  logic                      pub_on         [  NUM_CH];
-  logic      [    SEQ_W-1:0] pub_next       [  NUM_CH];
-  logic      [SESSION_W-1:0] pub_session    [  NUM_CH];
-  int                        pub_delay      [  NUM_CH] [NUM_LINE];
-  int                        pub_last_due   [  NUM_CH] [NUM_LINE];
+  logic                      pub_on          [  NUM_CH];
+  logic      [    SEQ_W-1:0] pub_next        [  NUM_CH];
+  logic      [SESSION_W-1:0] pub_session     [  NUM_CH];
+  int                        pub_delay       [  NUM_CH] [NUM_LINE];
+  int                        pub_last_due    [  NUM_CH] [NUM_LINE];
   int                        pub_loss_pct;
   int                        pub_both_pct;
   int                        pub_rate_pct;
   int                        pub_hb_pct;
   int                        pub_max_count;
   int                        pub_drop_pct;
-  logic                      pub_end        [  NUM_CH];
+  logic                      pub_end         [  NUM_CH];
   int                        srv_delay;
   int                        srv_loss_pct;
   logic                      srv_silent;
@@ -195,6 +195,8 @@ module tb_feed_seq;
   int                        n_arm_lower;
   int                        n_timeout;
   int                        n_stall;
+  int                        n_no_room_taken;
+  int                        n_held_hazard;
 
   task automatic fail(input string msg);
     errors++;
@@ -744,6 +746,11 @@ module tb_feed_seq;
         fail($sformatf("global counter %0d pulsed", k));
     end
     if (gcnt_ev[CNT_SEQ_STALL]) n_stall++;
+    for (int l = 0; l < NUM_LINE; l++) begin
+      if (arr_ready[l] && !u_dut.rec_room) n_no_room_taken++;
+      if (u_dut.arr_waited_r[l] && u_dut.arr_held_r[l] && u_dut.arr_decide_hazard[l])
+        n_held_hazard++;
+    end
   endtask
 
   // records leave in order and tile the sequence space
@@ -1810,6 +1817,7 @@ module tb_feed_seq;
     if (n_arm_lower == 0) fail("no arming with a lower E");
     if (n_timeout == 0) fail("no retransmission timeout");
     if (n_stall == 0) fail("no stall");
+    if (n_no_room_taken == 0) fail("no arrival taken without record room");
     if ($test$plusargs("verbose")) begin
       $display("records %0d data %0d gap %0d end, %0d requests", n_rec_data, n_rec_gap, n_rec_end,
                n_req);
@@ -1817,6 +1825,8 @@ module tb_feed_seq;
                n_retx_fwd, n_gap_retries, n_gap_noretx, n_gap_limit, n_drain, n_ovf_hold);
       $display("same pop %0d push %0d cross %0d reexam %0d/%0d stalls %0d drops %0d", n_same_pop,
                n_same_push, n_same_cross, n_reexam_fwd, n_reexam_dup, n_stall, admit_drops);
+      $display("arrivals taken without record room %0d, held class dropped in flight %0d",
+               n_no_room_taken, n_held_hazard);
     end
   endtask
 
