@@ -104,57 +104,57 @@ module tb_feed_seq;
     logic [NCELL_W-1:0]   cells;
   } mdesc_t;
 
-  mode_e                     m_mode         [  NUM_CH];
-  logic      [    SEQ_W-1:0] m_e            [  NUM_CH];
-  logic      [    SEQ_W-1:0] m_l            [  NUM_CH] [NUM_LINE];
-  logic                      m_end_valid    [  NUM_CH];
-  logic      [    SEQ_W-1:0] m_end_seq      [  NUM_CH];
-  int                        m_retry        [  NUM_CH];
-  int                        m_held         [  NUM_CH];
-  logic      [SESSION_W-1:0] m_session      [  NUM_CH];
-  logic                      m_learned      [  NUM_CH];
-  logic                      m_pending      [  NUM_CH];
-  mdesc_t                    m_list         [  NUM_CH] [NUM_LINE] [$];
-  logic                      m_timer_on     [  NUM_CH];
-  int                        m_timer_start  [  NUM_CH];
-  int                        m_timer_window [  NUM_CH];
-  int                        m_settle       [  NUM_CH];
-  logic      [ NUM_LINE-1:0] m_quiet        [  NUM_CH];
-  int                        m_gen          [  NUM_CH];
-  int                        m_desc_used    [NUM_LINE];
-  int                        m_armed_at     [  NUM_CH];
-  int                        m_off_since    [  NUM_CH];
+  mode_e                     m_mode          [  NUM_CH];
+  logic      [    SEQ_W-1:0] m_e             [  NUM_CH];
+  logic      [    SEQ_W-1:0] m_l             [  NUM_CH] [NUM_LINE];
+  logic                      m_end_valid     [  NUM_CH];
+  logic      [    SEQ_W-1:0] m_end_seq       [  NUM_CH];
+  int                        m_retry         [  NUM_CH];
+  int                        m_held          [  NUM_CH];
+  logic      [SESSION_W-1:0] m_session       [  NUM_CH];
+  logic                      m_learned       [  NUM_CH];
+  logic                      m_pending       [  NUM_CH];
+  mdesc_t                    m_list          [  NUM_CH] [NUM_LINE] [$];
+  logic                      m_timer_on      [  NUM_CH];
+  int                        m_timer_start   [  NUM_CH];
+  int                        m_timer_window  [  NUM_CH];
+  int                        m_settle        [  NUM_CH];
+  logic      [ NUM_LINE-1:0] m_quiet         [  NUM_CH];
+  int                        m_gen           [  NUM_CH];
+  int                        m_desc_used     [NUM_LINE];
+  int                        m_armed_at      [  NUM_CH];
+  int                        m_off_since     [  NUM_CH];
 
   // expected outputs
-  record_t                   exp_rec        [  NUM_CH] [       $];
-  free_t                     exp_free       [NUM_LINE] [       $];
-  retx_req_t                 exp_req        [  NUM_CH] [       $];
-  logic      [ LINE_CNT-1:0] exp_cnt        [NUM_LINE];
+  record_t                   exp_rec         [  NUM_CH] [       $];
+  free_t                     exp_free        [NUM_LINE] [       $];
+  retx_req_t                 exp_req         [  NUM_CH] [       $];
+  logic      [ LINE_CNT-1:0] exp_cnt         [NUM_LINE];
   logic                      exp_drained;
   logic                      exp_timeout;
-  logic      [ LINE_CNT-1:0] ev_cnt         [NUM_LINE];
+  logic      [ LINE_CNT-1:0] ev_cnt          [NUM_LINE];
   logic                      ev_drained;
   logic                      ev_timeout;
   int                        ev_counts;
 
   // records as they left, for the tiling check
-  logic      [    SEQ_W-1:0] tile_next      [  NUM_CH];
-  logic                      tile_on        [  NUM_CH];
-  logic                      tile_ended     [  NUM_CH];
+  logic      [    SEQ_W-1:0] tile_next       [  NUM_CH];
+  logic                      tile_on         [  NUM_CH];
+  logic                      tile_ended      [  NUM_CH];
 
   // traffic
-  logic                      pub_on         [  NUM_CH];
-  logic      [    SEQ_W-1:0] pub_next       [  NUM_CH];
-  logic      [SESSION_W-1:0] pub_session    [  NUM_CH];
-  int                        pub_delay      [  NUM_CH] [NUM_LINE];
-  int                        pub_last_due   [  NUM_CH] [NUM_LINE];
+  logic                      pub_on          [  NUM_CH];
+  logic      [    SEQ_W-1:0] pub_next        [  NUM_CH];
+  logic      [SESSION_W-1:0] pub_session     [  NUM_CH];
+  int                        pub_delay       [  NUM_CH] [NUM_LINE];
+  int                        pub_last_due    [  NUM_CH] [NUM_LINE];
   int                        pub_loss_pct;
   int                        pub_both_pct;
   int                        pub_rate_pct;
   int                        pub_hb_pct;
   int                        pub_max_count;
   int                        pub_drop_pct;
-  logic                      pub_end        [  NUM_CH];
+  logic                      pub_end         [  NUM_CH];
   int                        srv_delay;
   int                        srv_loss_pct;
   logic                      srv_silent;
@@ -195,6 +195,8 @@ module tb_feed_seq;
   int                        n_arm_lower;
   int                        n_timeout;
   int                        n_stall;
+  int                        n_no_room_taken;
+  int                        n_held_hazard;
 
   task automatic fail(input string msg);
     errors++;
@@ -744,6 +746,11 @@ module tb_feed_seq;
         fail($sformatf("global counter %0d pulsed", k));
     end
     if (gcnt_ev[CNT_SEQ_STALL]) n_stall++;
+    for (int l = 0; l < NUM_LINE; l++) begin
+      if (arr_ready[l] && !u_dut.rec_room) n_no_room_taken++;
+      if (u_dut.arr_waited_r[l] && u_dut.arr_held_r[l] && u_dut.arr_decide_hazard[l])
+        n_held_hazard++;
+    end
   endtask
 
   // records leave in order and tile the sequence space
@@ -1025,7 +1032,7 @@ module tb_feed_seq;
           arr_valid[1],
           arr_ready[1],
           arr[1].seq,
-          u_dut.room,
+          u_dut.rec_room,
           rec_valid,
           rec_ready
       );
@@ -1085,7 +1092,7 @@ module tb_feed_seq;
           arr_ready[1],
           arr[1].seq,
           u_dut.src_gnt,
-          u_dut.room
+          u_dut.rec_room
       );
   end
 
@@ -1429,6 +1436,52 @@ module tb_feed_seq;
     all_off();
   endtask
 
+  // Records stalled in the catch-up of one channel. The record queue fills with the forwarded
+  // packets and the re-examination waits for room, while duplicates and packets above E that
+  // are held behind the pending re-examination are still taken from both lines.
+  task automatic test_record_room();
+    localparam int ROOM_CH = 14;
+    localparam int HELD = 8;
+    localparam int AHEAD = 6;
+    int taken[NUM_LINE];
+    set_global(20000, 300, 2, 16);
+    config_ch(ROOM_CH, 1'b0, 1'b0, 0, 2000);
+    enable_ch(ROOM_CH);
+    for (int k = 1; k <= HELD; k++) send(0, ROOM_CH, ARR_DATA, SEQ_W'(k), 1);
+    wait_idle("record room setup");
+    expect_state(ROOM_CH, MODE_WAIT, 0, "record room setup");
+
+    stall_rec = 1'b1;
+    send(1, ROOM_CH, ARR_DATA, 0, 1);
+    idle(40);
+    if (!m_pending[ROOM_CH] || m_e[ROOM_CH] < 4 || m_e[ROOM_CH] > HELD)
+      fail($sformatf(
+           "record room: E %0d pending %0b with records stalled", m_e[ROOM_CH], m_pending[ROOM_CH]
+           ));
+    for (int k = 1; k < int'(m_e[ROOM_CH]); k++) send(1, ROOM_CH, ARR_DATA, SEQ_W'(k), 1, 1'b1);
+    for (int k = HELD + 1; k <= HELD + AHEAD; k++) send(0, ROOM_CH, ARR_DATA, SEQ_W'(k), 1);
+    for (int l = 0; l < NUM_LINE; l++) taken[l] = 0;
+    for (int t = 0; t < 60; t++) begin
+      step();
+      for (int l = 0; l < NUM_LINE; l++) if (arr_ready[l]) taken[l]++;
+    end
+    if (taken[0] != AHEAD || fifo[0].size() != 0 || fifo[1].size() != 0 || sched[1].size() != 0)
+      fail($sformatf(
+           "record room: %0d of %0d packets above E taken, %0d and %0d arrivals waiting",
+           taken[0],
+           AHEAD,
+           fifo[0].size(),
+           fifo[1].size()
+           ));
+    if (m_list[ROOM_CH][0].size() == 0 || !m_pending[ROOM_CH])
+      fail("record room: the catch-up ended with records stalled");
+
+    stall_rec = 1'b0;
+    wait_idle("record room");
+    expect_state(ROOM_CH, MODE_RUN, HELD + AHEAD + 1, "record room");
+    all_off();
+  endtask
+
   // gap outcomes: recovered, reported after the retries, by the hold limit, by drain
   task automatic test_outcomes();
     int reqs;
@@ -1764,6 +1817,7 @@ module tb_feed_seq;
     if (n_arm_lower == 0) fail("no arming with a lower E");
     if (n_timeout == 0) fail("no retransmission timeout");
     if (n_stall == 0) fail("no stall");
+    if (n_no_room_taken == 0) fail("no arrival taken without record room");
     if ($test$plusargs("verbose")) begin
       $display("records %0d data %0d gap %0d end, %0d requests", n_rec_data, n_rec_gap, n_rec_end,
                n_req);
@@ -1771,6 +1825,8 @@ module tb_feed_seq;
                n_retx_fwd, n_gap_retries, n_gap_noretx, n_gap_limit, n_drain, n_ovf_hold);
       $display("same pop %0d push %0d cross %0d reexam %0d/%0d stalls %0d drops %0d", n_same_pop,
                n_same_push, n_same_cross, n_reexam_fwd, n_reexam_dup, n_stall, admit_drops);
+      $display("arrivals taken without record room %0d, held class dropped in flight %0d",
+               n_no_room_taken, n_held_hazard);
     end
   endtask
 
@@ -1783,6 +1839,7 @@ module tb_feed_seq;
     test_learning();
     test_end();
     test_off_rearm();
+    test_record_room();
     test_random("line arbitration", 20000, 400, 600, 2, 64, 200, 20, 0, 30, 1'b1);
     test_random("losses", 20000, 100, 400, 2, 0, 60, 30, 30, 40, 1'b0);
     test_random("small windows", 10000, 0, 50, 1, 8, 20, 40, 50, 50, 1'b0);
