@@ -9,11 +9,8 @@ from pathlib import Path
 
 TARGET = 90.0
 TYPES = ("line", "branch")
-RTL_LIST = Path("rtl/bnt_iocb.f")
 UNITS = Path("dv/unit")
 SEEDS = (1, 2, 3)
-TESTS = Path("dv/tb/tests.list")
-COVER = Path("dv/cover")
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)\s*$", re.M)
 EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s*\|\s*(.*?)\s*\|\s*(.*?)\s*$")
@@ -23,34 +20,34 @@ class Failure(Exception):
     pass
 
 
-def expected_runs(units):
+def expected_runs(units, tests, prefix):
     """Names the coverage files that the unit and harness runs must leave."""
     names = [f"unit_{files.parent.name}_seed{seed}.dat"
              for files in sorted(UNITS.glob("*/files.f")) for seed in SEEDS
              if not units or files.parent.name in units]
-    for line in TESTS.read_text().splitlines():
+    for line in tests.read_text().splitlines():
         words = line.split()
         if not words or words[0].startswith("#"):
             continue
         # the same name as dv/tb/run_tests.sh gives its run
         options = re.sub(r"[^a-zA-Z0-9]", "_", " ".join(words[2:]))
-        names.append(f"tb_{words[0]}_seed{words[1]}{options}.dat")
+        names.append(f"{prefix}_{words[0]}_seed{words[1]}{options}.dat")
     return names
 
 
-def rtl_files():
+def rtl_files(rtl_list):
     # the shipped list, so the macro's simulation model under rtl/sim counts as testbench
     files = []
-    for line in RTL_LIST.read_text().splitlines():
+    for line in rtl_list.read_text().splitlines():
         line = line.split("//")[0].strip()
         if line.endswith(".sv"):
             files.append(line)
     if not files:
-        raise Failure(f"no source files in {RTL_LIST}")
+        raise Failure(f"no source files in {rtl_list}")
     return files
 
 
-def read_exclusions(path):
+def read_exclusions(path, files):
     exclusions = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
@@ -59,6 +56,11 @@ def read_exclusions(path):
         if not match or not match.group(5):
             raise Failure(f"{path}:{number}: expected 'FILE:FIRST[-LAST] | text | reason'")
         name, first, last, text, reason = match.groups()
+        # the file holds the exclusions of both blocks, each taken by the block that lists the file
+        if not Path(name).is_file():
+            raise Failure(f"{path}:{number}: no file {name}")
+        if name not in files:
+            continue
         first = int(first)
         last = int(last or first)
         source = Path(name).read_text().splitlines() if Path(name).is_file() else []
@@ -82,7 +84,7 @@ def make_key(fields):
     return "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
 
 
-def collapse(merged, files, exclusions, bins):
+def collapse(merged, files, exclusions, bins, cover):
     """Folds instances into source points and drops the excluded ones."""
     # Verilator keeps a point a source location and instance, so a point of the source
     # counts once, as covered when any instance in any run reached it
@@ -97,7 +99,7 @@ def collapse(merged, files, exclusions, bins):
         name = fields.get("f", "")
         if name.startswith(str(Path.cwd()) + "/"):
             name = name[len(str(Path.cwd())) + 1:]
-        if fields.get("t") == "covergroup" and Path(name).parent == COVER:
+        if fields.get("t") == "covergroup" and Path(name) == cover:
             # a bin counts hits summed over runs, named group.coverpoint.bin
             point = fields.get("h", "")
             if not point:
@@ -141,21 +143,29 @@ def main():
     parser.add_argument("--exclude", type=Path, required=True)
     parser.add_argument("--units", nargs="*", default=[],
                         help="the unit testbenches that ran, all of dv/unit if none is given")
+    parser.add_argument("--rtl-list", type=Path, default=Path("rtl/bnt_iocb.f"),
+                        help="the block's shipped file list, whose files are measured")
+    parser.add_argument("--tests", type=Path, default=Path("dv/tb/tests.list"),
+                        help="the harness list that ran")
+    parser.add_argument("--prefix", default="tb", help="the prefix of the harness's coverage files")
+    parser.add_argument("--cover", type=Path, default=Path("dv/cover/bnt_iocb_cov.sv"),
+                        help="the cover module whose bins are the block's cover points")
     args = parser.parse_args()
 
     args.out.mkdir(parents=True, exist_ok=True)
-    missing = [name for name in expected_runs(args.units) if not (args.data / name).is_file()]
+    missing = [name for name in expected_runs(args.units, args.tests, args.prefix)
+               if not (args.data / name).is_file()]
     if missing:
         raise Failure(f"{len(missing)} runs left no coverage file, first {args.data / missing[0]}")
-    files = rtl_files()
-    exclusions = read_exclusions(args.exclude)
+    files = rtl_files(args.rtl_list)
+    exclusions = read_exclusions(args.exclude, set(files))
 
     # merge every run, then fold instances
     merged = args.out / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)]
                    + sorted(str(path) for path in args.data.glob("*.dat")), check=True)
     bins = {}
-    points = collapse(merged, set(files), exclusions, bins)
+    points = collapse(merged, set(files), exclusions, bins, args.cover)
     if not points:
         raise Failure(f"{merged} holds no line or branch point of the RTL")
     rtl = args.out / "rtl.dat"
@@ -180,7 +190,8 @@ def main():
             uncovered.append(f"{name}:{line} {kind} {what}")
     (args.out / "uncovered.txt").write_text("".join(f"{line}\n" for line in uncovered))
 
-    print(f"{'file':28} {'line':>18} {'branch':>18}")
+    width = max(len(name) for name in files + ["file"]) + 2
+    print(f"{'file':{width}} {'line':>18} {'branch':>18}")
     below = []
     totals = {}
     for name in files + ["total"]:
@@ -199,7 +210,7 @@ def main():
                          else f"{'no points':>18}")
             if total and percent(hit, total) < TARGET:
                 below.append(f"below {TARGET:g}%: {name} {kind} {percent(hit, total):.1f}%")
-        print(f"{name:28} {cells[0]:>18} {cells[1]:>18}")
+        print(f"{name:{width}} {cells[0]:>18} {cells[1]:>18}")
 
     for rule in exclusions:
         print(f"excluded {rule['file']}:{rule['first']}-{rule['last']}, points: {rule['points']}, "
@@ -222,7 +233,7 @@ def main():
     if stale:
         raise Failure(f"{stale[0]['where']} excludes no coverage point")
     if not bins:
-        raise Failure(f"{merged} holds no cover point of {COVER}, so the cover build is missing")
+        raise Failure(f"{merged} holds no cover point of {args.cover}, so the cover build is missing")
     short = [kind for kind in TYPES if percent(*totals[kind]) < TARGET]
     if short:
         raise Failure("RTL " + " and ".join(f"{kind} coverage {percent(*totals[kind]):.1f}%"

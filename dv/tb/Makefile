@@ -19,7 +19,7 @@ TB_SOURCES := $(sort $(wildcard $(REPO)/dv/tb/*.cpp))
 TB_HEADERS := $(wildcard $(REPO)/dv/tb/*.h)
 REF_SOURCES := $(REPO)/dv/refmodel/bnt_ref.cpp
 REF_HEADERS := $(REPO)/dv/refmodel/bnt_ref.h
-COVER_FILES := $(sort $(wildcard $(REPO)/dv/cover/*.sv))
+COVER_FILES := $(sort $(wildcard $(REPO)/dv/cover/bnt_iocb_*.sv))
 VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
