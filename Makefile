@@ -27,6 +27,8 @@ FEED_MACROS := fakeram7_256x256 fakeregfile_128x64
 FEED_MACRO_MODELS = $(filter-out -f $(FEED_F) $(call flist,$(FEED_F)),$(call flist,$(FEED_SIM_F)))
 # the bridge's unit testbenches, the ones make coverage measures
 BRIDGE_UNITS := axi_split ord ord_props ord_small snp snp_props trk trk_small
+# the feed handler's unit testbenches, measured with its harness list
+FEED_UNITS := feed_buf feed_rx feed_seq feed_small
 
 # asap7 slow corner
 FLOW_HOME ?= /opt/orfs/flow
@@ -122,16 +124,25 @@ test-sim:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --only '*@sim2' $(SIM2_ARGS)
 
 # the test runs again with line and branch coverage and the cover points of dv/cover, reported
-# even when a run fails. It fails below 90% of the RTL's lines or branches after exclusions,
-# and on a cover point never hit. COVERAGE_FLAGS passes options such as --jobs to the runner.
+# even when a run fails, first for the bridge and then for the feed handler, each block in a
+# folder of its own and against its own file list. It fails when either block is below 90% of
+# its RTL's lines or branches after exclusions, or has a cover point never hit. The feed
+# handler's part runs its whole default harness list. COVERAGE_FLAGS passes options such as
+# --jobs to the runner.
 COVERAGE_FLAGS ?=
+FEED_COVERAGE := $(BUILD)/coverage/feed
 coverage:
-	rm -rf $(BUILD)/coverage/data
+	rm -rf $(BUILD)/coverage/data $(FEED_COVERAGE)/data
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage $(addprefix --only unit/,$(BRIDGE_UNITS)) \
 	  --only tb --coverage $(BUILD)/coverage/data $(COVERAGE_FLAGS) || status=1; \
 	$(PYTHON) dv/coverage.py --data $(BUILD)/coverage/data --out $(BUILD)/coverage \
 	  --exclude dv/coverage_exclusions.txt --units $(BRIDGE_UNITS) || status=1; \
+	$(PYTHON) dv/run_tests.py --build $(FEED_COVERAGE) $(addprefix --only unit/,$(FEED_UNITS)) \
+	  --only feed --coverage $(FEED_COVERAGE)/data $(COVERAGE_FLAGS) || status=1; \
+	$(PYTHON) dv/coverage.py --data $(FEED_COVERAGE)/data --out $(FEED_COVERAGE) \
+	  --exclude dv/coverage_exclusions.txt --units $(FEED_UNITS) --rtl-list $(FEED_F) \
+	  --tests dv/feed/tb/tests.list --prefix feedtb --cover dv/cover/bnt_feed_cov.sv || status=1; \
 	exit $$status
 
 # every SymbiYosys job in formal/ with all its tasks, one after another. A task that fails,

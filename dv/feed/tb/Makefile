@@ -21,8 +21,11 @@ REF_HEADERS := $(wildcard $(REF)/feed_frame.h $(REF)/feed_ref.h)
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 CXXOPT := -O2
-# one coverage file a run goes into this folder; give such a build its own BUILD
+# one coverage file a run goes into this folder; give such a build its own BUILD. The cover
+# points of dv/cover are bound into the design only then.
 COVERAGE_DIR ?=
+COVER_FILES := $(sort $(wildcard $(REPO)/dv/cover/bnt_feed_*.sv))
+COVER_BUILD := $(if $(COVERAGE_DIR),$(COVER_FILES))
 
 VOPTIONS := --top-module bnt_feed --assert --x-assign unique --x-initial unique -Wno-fatal \
   $(if $(COVERAGE_DIR),--coverage-line --coverage-user)
@@ -42,10 +45,10 @@ all: build
 
 build: $(BIN)
 
-$(BIN): $(RTL_FILES) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) $(STAMP) Makefile
+$(BIN): $(RTL_FILES) $(COVER_BUILD) $(TB_SOURCES) $(TB_HEADERS) $(REF_SOURCES) $(REF_HEADERS) $(STAMP) Makefile
 	@mkdir -p $(OBJ)
 	@test -f $(LIST_PATH) || { echo "no file list $(LIST_PATH)"; exit 1; }
-	cd $(REPO) && $(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(TB_SOURCES) $(REF_SOURCES) > $(BUILD)/build.log 2>&1 \
+	cd $(REPO) && $(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(COVER_BUILD) $(TB_SOURCES) $(REF_SOURCES) > $(BUILD)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/build.log; exit 1)
 	cp $(OBJ)/feed_tb $(BIN)
 
