@@ -17,6 +17,8 @@ bind bnt_feed bnt_feed_cov u_cov (
     .i_gcnt_ev       (gcnt_ev),
     .i_avail         (avail),
     .i_hold_free     (hold_free),
+    .i_seq_rec_valid (rec_valid),
+    .i_seq_rec_ready (rec_ready),
     .i_dec_valid     (u_seq.u_decide.i_valid),
     .i_dec_src       (u_seq.u_decide.i_src),
     .i_dec_kind      (u_seq.u_decide.i_arr.kind),

@@ -21,11 +21,13 @@ module bnt_feed_cov
     input logic              i_tx_tready,
 
     // events and room between the units
-    input logic [  LINE_CNT-1:0] i_rx_cnt_ev [NUM_LINE],
-    input logic [  LINE_CNT-1:0] i_seq_cnt_ev[NUM_LINE],
+    input logic [  LINE_CNT-1:0] i_rx_cnt_ev    [NUM_LINE],
+    input logic [  LINE_CNT-1:0] i_seq_cnt_ev   [NUM_LINE],
     input logic [GLOBAL_CNT-1:0] i_gcnt_ev,
-    input logic [ SUB_CNT_W-1:0] i_avail     [NUM_LINE][NUM_SUB],
-    input logic [HOLD_CNT_W-1:0] i_hold_free [NUM_LINE],
+    input logic [ SUB_CNT_W-1:0] i_avail        [NUM_LINE][NUM_SUB],
+    input logic [HOLD_CNT_W-1:0] i_hold_free    [NUM_LINE],
+    input logic                  i_seq_rec_valid,
+    input logic                  i_seq_rec_ready,
 
     // the sequencer's decision, at the decide step's ports
     input logic                    i_dec_valid,
@@ -562,6 +564,10 @@ module bnt_feed_cov
   // room: sub-banks, hold stores, the record stream and the request port
   logic rec_hdr_r;
   logic rec_fire;
+  logic rec_held;
+
+  // records waiting for bnt_feed_out while an arrival that pushes no record is decided
+  assign rec_held = i_seq_rec_valid && !i_seq_rec_ready;
 
   assign rec_fire = i_rec_tvalid && i_rec_tready;
 
@@ -579,7 +585,9 @@ module bnt_feed_cov
       logic rec_stall,
       logic header,
       logic seq_stall,
-      logic tx_stall
+      logic tx_stall,
+      logic dup_held,
+      logic hold_held
   );
     option.per_instance = 0;
     cp_sub_a0_full: coverpoint sub_full[0] {bins no_cell = {1};}
@@ -593,6 +601,8 @@ module bnt_feed_cov
     }
     cp_seq_stall: coverpoint seq_stall {bins held = {1};}
     cp_tx_stall: coverpoint tx_stall {bins held = {1};}
+    cp_duplicate_records_held: coverpoint dup_held {bins decided = {1};}
+    cp_hold_records_held: coverpoint hold_held {bins decided = {1};}
   endgroup
 
   cg_room room_cg = new();
@@ -606,7 +616,9 @@ module bnt_feed_cov
                      i_avail[LINE_A][0] == '0
                      }, {i_hold_free[LINE_B] == '0, i_hold_free[LINE_A] == '0},
                      i_rec_tvalid && !i_rec_tready, rec_hdr_r, i_gcnt_ev[CNT_SEQ_STALL],
-                     i_tx_tvalid && !i_tx_tready);
+                     i_tx_tvalid && !i_tx_tready,
+                     rec_held && arr_event && i_dec_cnt_valid && (i_dec_cnt == CNT_DUPLICATE),
+                     rec_held && arr_event && i_dec_push);
     end
   end
 
