@@ -135,9 +135,15 @@ coverage:
 	exit $$status
 
 # every SymbiYosys job in formal/ with all its tasks, one after another. A task that fails,
-# times out or stays undecided fails the target.
+# times out or stays undecided fails the target. The feed handler's units take their sizes
+# from its package, so its jobs read a copy with the smaller constants below, at a path that
+# the job files name.
+FEED_FORMAL_SIZE := SUB_CELLS=32 NUM_CH=2 SEQ_W=5 MSG_CNT_W=2 SESSION_W=1 HOLD_DEPTH=2 \
+	SKEW_W=3 TIMEOUT_W=3 RETRY_W=1
 formal:
 	@mkdir -p $(BUILD)/formal; \
+	$(PYTHON) formal/small_pkg.py rtl/feed/bnt_feed_pkg.sv build/formal/pkg/bnt_feed_pkg.sv \
+	  $(FEED_FORMAL_SIZE) || exit 1; \
 	status=0; \
 	for job in formal/*.sby; do \
 	  name=$$(basename $$job .sby); \
