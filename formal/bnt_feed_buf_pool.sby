@@ -5,7 +5,7 @@ cover
 [options]
 timeout 600
 safety: mode prove
-safety: depth 4
+safety: depth 8
 cover: mode cover
 cover: depth 40
 
