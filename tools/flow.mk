@@ -32,18 +32,23 @@ SYNTH_BLOCK = mkdir -p $(4) && \
 SYNTH_OUT = $(BUILD)/synth
 SYNTH = $(call SYNTH_BLOCK,$(TOP),$(RTL_F),$(MACRO_LIBS),$(SYNTH_OUT))
 
-# synthesis for the gate-level runs, at $(GLS_PARAMS), with the libraries and rules of make
-# synth; the netlist is $(GLS_OUT)/$(TOP).v
-GLS_OUT = $(BUILD)/gls
-GLS_SYNTH = mkdir -p $(GLS_OUT) && \
-	gatesyn --top $(TOP) $(addprefix -G ,$(GLS_PARAMS)) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) \
+# synthesis for the gate-level runs, with the libraries and rules of make synth: $(1) top,
+# $(2) parameters, $(3) macro libraries, $(4) file list, $(5) output folder; the netlist is
+# $(5)/$(1).v
+GLS_SYNTH_BLOCK = mkdir -p $(5) && \
+	gatesyn --top $(1) $(addprefix -G ,$(2)) $(addprefix --lib ,$(CELL_LIBS) $(3)) \
 	  --sdc $(SDC) --reset $(RESET) $(foreach p,$(DONT_USE),--dont-use '$(p)') --threads $(GLS_THREADS) \
-	  --stat $(GLS_OUT)/cells.txt -o $(GLS_OUT)/$(TOP).v -f $(RTL_F) > $(GLS_OUT)/synth.log 2>&1 \
-	  || { tail -20 $(GLS_OUT)/synth.log; exit 1; }; \
-	grep -h '\[FLOW-040\]' $(GLS_OUT)/synth.log | sed 's/^Note: \[FLOW-040\] /synthesis: /'; \
-	if grep -q 'SDC-002' $(GLS_OUT)/synth.log; then \
-	  grep 'SDC-002' $(GLS_OUT)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
+	  --stat $(5)/cells.txt -o $(5)/$(1).v -f $(4) > $(5)/synth.log 2>&1 \
+	  || { tail -20 $(5)/synth.log; exit 1; }; \
+	grep -h '\[FLOW-040\]' $(5)/synth.log | sed 's/^Note: \[FLOW-040\] /synthesis: /'; \
+	if grep -q 'SDC-002' $(5)/synth.log; then \
+	  grep 'SDC-002' $(5)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
 	fi
+
+GLS_OUT = $(BUILD)/gls
+GLS_SYNTH = $(call GLS_SYNTH_BLOCK,$(TOP),$(GLS_PARAMS),$(MACRO_LIBS),$(RTL_F),$(GLS_OUT))
+FEED_GLS_OUT = $(BUILD)/gls-feed
+FEED_GLS_SYNTH = $(call GLS_SYNTH_BLOCK,$(FEED_TOP),,$(FEED_MACRO_LIBS),$(FEED_F),$(FEED_GLS_OUT))
 
 # four-state run of a netlist from unknown values: the kit's cell models with their tables,
 # paths and checks off; $(1) holds the sources, $(2) the top and $(3) the log
@@ -55,15 +60,19 @@ GLS_XSIM = poppy sim $(GLS_XSIM_MODELS) $(1) --top $(2) -nospecify --timescale 1
 UNIT_SIM = poppy sim -f {files} --top {top} --seed {seed} +seed={seed}
 VERILATE_SIM = poppy verilate
 
-# layout and equivalence of each unit in $(PNR_UNITS) at the size $(PNR_SIZE), one after
-# another, then the layout figures of all; any failure fails the recipe after the figures
+# layout and equivalence of each unit of a block, one after another, then the layout figures
+# of all; any failure fails the recipe after the figures. $(1) units, $(2) output folder,
+# $(3) file list, $(4) macro libraries, $(5) name of the function that gives a unit's
+# parameters, $(6) label of the run time
 EQ_BUDGET := 1800
-PNR_ENV = PNR_OUT='$(PNR_OUT)' PNR_CONFIG='$(PNR_CONFIG)' PNR_CORES='$(PNR_CORES)' \
-	FLOW_HOME='$(FLOW_HOME)' CELL_LIBS='$(CELL_LIBS)' MACRO_LIBS='$(MACRO_LIBS)' \
-	DONT_USE='$(DONT_USE)' SDC='$(SDC)' RTL_F='$(RTL_F)' RESET='$(RESET)' CLOCK='$(CLOCK)' \
+PNR_ENV = PNR_OUT='$(2)' PNR_CONFIG='$(PNR_CONFIG)' PNR_CORES='$(PNR_CORES)' \
+	FLOW_HOME='$(FLOW_HOME)' CELL_LIBS='$(CELL_LIBS)' MACRO_LIBS='$(4)' \
+	DONT_USE='$(DONT_USE)' SDC='$(SDC)' RTL_F='$(3)' RESET='$(RESET)' CLOCK='$(CLOCK)' \
 	EQ_BUDGET='$(EQ_BUDGET)'
-PNR = start=$$SECONDS; status=0; mkdir -p $(PNR_OUT); \
-	$(foreach unit,$(PNR_UNITS),$(PNR_ENV) tools/pnr/unit.sh $(unit) '$(call pnr_params,$(unit))' || status=1;) \
-	$(PYTHON) $(PNR_REPORT) $(addprefix $(PNR_OUT)/,$(PNR_UNITS)) || status=1; \
-	echo "pnr: $$((SECONDS - start)) s"; \
+PNR_BLOCK = start=$$SECONDS; status=0; mkdir -p $(2); \
+	$(foreach unit,$(1),$(PNR_ENV) tools/pnr/unit.sh $(unit) '$(call $(5),$(unit))' || status=1;) \
+	$(PYTHON) $(PNR_REPORT) $(addprefix $(2)/,$(1)) || status=1; \
+	echo "$(6): $$((SECONDS - start)) s"; \
 	exit $$status
+PNR = $(call PNR_BLOCK,$(PNR_UNITS),$(PNR_OUT),$(RTL_F),$(MACRO_LIBS),pnr_params,pnr)
+FEED_PNR = $(call PNR_BLOCK,$(FEED_PNR_UNITS),$(FEED_PNR_OUT),$(FEED_F),$(FEED_MACRO_LIBS),feed_pnr_params,pnr-feed)
