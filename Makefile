@@ -55,10 +55,14 @@ CELL_MODEL_FILES := $(addprefix asap7sc7p5t_,$(addsuffix _RVT_TT_201020.v,AO INV
 # it runs the netlist as Yosys's gates, built from the cells' Liberty functions and flattened.
 # The macros stay instances, of their model in rtl/sim.
 GLS_FLATTEN = $(foreach lib,$(CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
-	$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
-	read_verilog $(GLS_OUT)/$(TOP).v; hierarchy -check -top $(TOP); flatten; \
+	$(foreach lib,$(3),read_liberty -lib $(lib);) \
+	read_verilog $(1)/$(2).v; hierarchy -check -top $(2); flatten; \
 	select -assert-none t:*_ASAP7_75t_R; check -assert; opt_clean; \
-	write_verilog -noattr $(GLS_OUT)/$(TOP)_flat.v
+	write_verilog -noattr $(1)/$(2)_flat.v
+
+# The feed handler's sizes are constants of its package, so its gate-level runs take the full
+# size, 313,111 cells in make synth-feed.
+FEED_GLS_MACROS := 14
 
 # layout unit by unit at a reduced size, each unit taking the parameters it declares
 PNR_UNITS := bnt_axi_in bnt_trk bnt_req bnt_ord bnt_snp bnt_buf bnt_rd bnt_csr
@@ -68,6 +72,15 @@ PNR_REPORT := syn/pnr/report.py
 PNR_OUT := $(BUILD)/pnr
 PNR_CORES := 4
 pnr_params = $(strip $(foreach p,$(PNR_SIZE),$(if $(shell grep -E 'parameter +int +$(word 1,$(subst =, ,$(p)))\b' rtl/$(1).sv),$(p))))
+
+# The feed handler's sizes are constants of its package, so its layout is unit by unit at full
+# size. The buffer and the sequencer are past 40,000 cells, and are laid out by their
+# submodules: one bank of the buffer (four RAM macros), and the sequencer's hold store, timers
+# and decision. bnt_feed_rx is laid out as line A.
+FEED_PNR_UNITS := bnt_feed_rx bnt_feed_req bnt_feed_out bnt_feed_csr bnt_feed_buf_bank \
+	bnt_feed_seq_hold bnt_feed_seq_timer bnt_feed_seq_decide
+FEED_PNR_OUT := $(BUILD)/pnr-feed
+feed_pnr_params =
 
 include tools/flow.mk
 
@@ -81,7 +94,8 @@ FEED_SLANG = slang --quiet -Werror --top $(FEED_TOP) -f $(FEED_F) $(FEED_MACRO_M
 .PHONY: lint lint-verilator lint-verilator-small lint-slang lint-slang-small lint-format \
 	lint-feed-verilator lint-feed-slang elab-feed synth-feed \
 	test test-sim coverage formal elab elab-full elab-small model synth pnr gls gls-synth \
-	gls-smoke gls-reset mutants mutants-ci check-tools clean
+	gls-smoke gls-reset gls-bridge gls-feed gls-feed-synth gls-feed-smoke \
+	gls-feed-reset pnr-bridge pnr-feed mutants mutants-ci check-tools clean
 
 lint: lint-verilator lint-verilator-small lint-slang lint-slang-small lint-feed-verilator \
 	lint-feed-slang lint-format
@@ -167,54 +181,104 @@ synth:
 synth-feed:
 	$(call SYNTH_BLOCK,$(FEED_TOP),$(FEED_F),$(FEED_MACRO_LIBS),$(BUILD)/synth-feed)
 
-# the netlist at GLS_PARAMS runs GLS_TEST in the harness under Verilator, and leaves reset with
-# every control output known in the simulator, from unknown values; both run after a failure
-gls: gls-synth
+# Each block's netlist runs GLS_TEST in its harness under Verilator, and leaves reset with every
+# control output known in the simulator, from unknown values. Every check runs after a failure.
+gls:
+	@status=0; \
+	$(MAKE) --no-print-directory gls-bridge || status=1; \
+	$(MAKE) --no-print-directory gls-feed || status=1; \
+	exit $$status
+
+gls-bridge: gls-synth
 	@status=0; \
 	$(MAKE) --no-print-directory gls-smoke || status=1; \
 	$(MAKE) --no-print-directory gls-reset || status=1; \
 	exit $$status
 
-gls-synth:
-	$(GLS_SYNTH)
-	@cells=$$(awk '$$NF == "cells" {print $$1}' $(GLS_OUT)/cells.txt); \
-	macros=$$(awk '$$NF == "$(MACROS)" {print $$1}' $(GLS_OUT)/cells.txt); \
-	echo "netlist $(GLS_OUT)/$(TOP).v at $(GLS_PARAMS): $${cells:-no} cells, $${macros:-no} $(MACROS)"; \
-	[ -n "$$cells" ] || { echo "error: no cell count in $(GLS_OUT)/cells.txt" >&2; exit 1; }; \
-	[ "$$macros" = "$(GLS_MACROS)" ] || { echo "error: expected $(GLS_MACROS) $(MACROS)" >&2; exit 1; }
+gls-feed: gls-feed-synth
+	@status=0; \
+	$(MAKE) --no-print-directory gls-feed-smoke || status=1; \
+	$(MAKE) --no-print-directory gls-feed-reset || status=1; \
+	exit $$status
 
-gls-smoke:
-	@test -s $(GLS_OUT)/$(TOP).v || { echo "FAIL $(GLS_TEST) on the netlist: no $(GLS_OUT)/$(TOP).v"; exit 1; }
-	TMPDIR=/tmp yosys -q -l $(GLS_OUT)/flatten.log -p '$(GLS_FLATTEN)' > /dev/null \
-	  || { tail -20 $(GLS_OUT)/flatten.log; exit 1; }
-	@printf '%s\n' $(abspath $(MACRO_MODELS) $(GLS_OUT)/$(TOP)_flat.v) > $(GLS_OUT)/netlist.f.new; \
-	if cmp -s $(GLS_OUT)/netlist.f.new $(GLS_OUT)/netlist.f; then rm $(GLS_OUT)/netlist.f.new; \
-	else mv $(GLS_OUT)/netlist.f.new $(GLS_OUT)/netlist.f; fi
-	$(MAKE) --no-print-directory -C dv/tb build BUILD=$(abspath $(GLS_OUT))/tb \
-	  RTL_LIST=$(abspath $(GLS_OUT))/netlist.f JOBS=$(GLS_JOBS) CXXOPT=$(GLS_CXXOPT)
-	@log=$(GLS_OUT)/$(GLS_TEST).log; \
+# the netlist's cells and macros: $(1) output folder, $(2) top, $(3) size, $(4) macro names,
+# $(5) expected number of macros
+define GLS_COUNT
+	@cells=$$(awk '$$NF == "cells" {print $$1}' $(1)/cells.txt); \
+	macros=$$(awk '$(foreach macro,$(4),$$NF == "$(macro)" ||) 0 {sum += $$1} END {print sum + 0}' $(1)/cells.txt); \
+	echo "netlist $(1)/$(2).v at $(3): $${cells:-no} cells, $$macros macros ($(4))"; \
+	[ -n "$$cells" ] || { echo "error: no cell count in $(1)/cells.txt" >&2; exit 1; }; \
+	[ "$$macros" = "$(5)" ] || { echo "error: expected $(5) macros" >&2; exit 1; }
+endef
+
+# GLS_TEST on a netlist: $(1) output folder, $(2) top, $(3) macro libraries, $(4) macro models,
+# $(5) harness folder, $(6) harness binary
+define GLS_RUN_SMOKE
+	@test -s $(1)/$(2).v || { echo "FAIL $(GLS_TEST) on the netlist: no $(1)/$(2).v"; exit 1; }
+	TMPDIR=/tmp yosys -q -l $(1)/flatten.log -p '$(call GLS_FLATTEN,$(1),$(2),$(3))' > /dev/null \
+	  || { tail -20 $(1)/flatten.log; exit 1; }
+	@printf '%s\n' $(abspath $(4) $(1)/$(2)_flat.v) > $(1)/netlist.f.new; \
+	if cmp -s $(1)/netlist.f.new $(1)/netlist.f; then rm $(1)/netlist.f.new; \
+	else mv $(1)/netlist.f.new $(1)/netlist.f; fi
+	$(MAKE) --no-print-directory -C $(5) build BUILD=$(abspath $(1))/tb \
+	  RTL_LIST=$(abspath $(1))/netlist.f JOBS=$(GLS_JOBS) CXXOPT=$(GLS_CXXOPT)
+	@log=$(1)/$(GLS_TEST).log; \
 	start=$$(date +%s%N); \
-	timeout $(GLS_LIMIT) $(GLS_OUT)/tb/bnt_tb --test $(GLS_TEST) --seed 1 > $$log 2>&1 && code=0 || code=$$?; \
+	timeout $(GLS_LIMIT) $(1)/tb/$(6) --test $(GLS_TEST) --seed 1 > $$log 2>&1 && code=0 || code=$$?; \
 	line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1 || true); \
 	[ -n "$$line" ] || line="FAIL $(GLS_TEST) on the netlist: exit code $$code without a result line"; \
 	echo "$$line, $$(( ($$(date +%s%N) - start) / 1000000 )) ms, log $$log"; \
 	[ $$code -eq 0 ] && [ "$${line#PASS}" != "$$line" ]
+endef
 
-gls-reset:
-	@test -s $(GLS_OUT)/$(TOP).v || { echo "FAIL tb_gls_reset: no $(GLS_OUT)/$(TOP).v"; exit 1; }
-	@log=$(GLS_OUT)/reset.log; \
-	$(call GLS_XSIM,rtl/bnt_pkg.sv $(MACRO_MODELS) $(GLS_OUT)/$(TOP).v dv/gls/tb_gls_reset.sv,tb_gls_reset,$$log) \
+# reset from unknown values: $(1) output folder, $(2) top, $(3) sources ahead of the netlist,
+# $(4) testbench file, $(5) testbench top
+define GLS_RUN_RESET
+	@test -s $(1)/$(2).v || { echo "FAIL $(5): no $(1)/$(2).v"; exit 1; }
+	@log=$(1)/reset.log; \
+	$(call GLS_XSIM,$(3) $(1)/$(2).v $(4),$(5),$$log) \
 	  && code=0 || code=$$?; \
 	grep -E ': (known|unknown) ' $$log || true; \
 	line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1 || true); \
-	[ -n "$$line" ] || line="FAIL tb_gls_reset: exit code $$code without a result line"; \
+	[ -n "$$line" ] || line="FAIL $(5): exit code $$code without a result line"; \
 	echo "$$line, log $$log"; \
 	[ $$code -eq 0 ] && [ "$${line#PASS}" != "$$line" ]
+endef
+
+gls-synth:
+	$(GLS_SYNTH)
+	$(call GLS_COUNT,$(GLS_OUT),$(TOP),$(GLS_PARAMS),$(MACROS),$(GLS_MACROS))
+
+gls-smoke:
+	$(call GLS_RUN_SMOKE,$(GLS_OUT),$(TOP),$(MACRO_LIBS),$(MACRO_MODELS),dv/tb,bnt_tb)
+
+gls-reset:
+	$(call GLS_RUN_RESET,$(GLS_OUT),$(TOP),rtl/bnt_pkg.sv $(MACRO_MODELS),dv/gls/tb_gls_reset.sv,tb_gls_reset)
+
+gls-feed-synth:
+	$(FEED_GLS_SYNTH)
+	$(call GLS_COUNT,$(FEED_GLS_OUT),$(FEED_TOP),full size,$(FEED_MACROS),$(FEED_GLS_MACROS))
+
+gls-feed-smoke:
+	$(call GLS_RUN_SMOKE,$(FEED_GLS_OUT),$(FEED_TOP),$(FEED_MACRO_LIBS),$(FEED_MACRO_MODELS),dv/feed/tb,feed_tb)
+
+gls-feed-reset:
+	$(call GLS_RUN_RESET,$(FEED_GLS_OUT),$(FEED_TOP),rtl/feed/bnt_feed_pkg.sv $(FEED_MACRO_MODELS),dv/gls/tb_gls_feed_reset.sv,tb_gls_feed_reset)
 
 # every row of the mutant table, MUTANT_JOBS mutants at once with two compile jobs each
 
+# both blocks, the feed handler also after a failure of the bridge
 pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-bridge || status=1; \
+	$(MAKE) --no-print-directory pnr-feed || status=1; \
+	exit $$status
+
+pnr-bridge:
 	@$(PNR)
+
+pnr-feed:
+	@$(FEED_PNR)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --update --jobs $(MUTANT_JOBS)

@@ -4,16 +4,22 @@ export DESIGN_NAME ?= bnt_buf
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))bnt_iocb_pnr.sdc
 
-# line buffer macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# macros of both blocks: the register file of the line buffer and the hold stores, and the
+# feed handler's packet buffer RAM
+MACROS = fakeregfile_128x64 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 ifeq ($(DESIGN_NAME),bnt_buf)
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))bnt_buf_macros.tcl
 endif
+FEED_MACRO_UNITS = bnt_feed_buf_bank bnt_feed_seq_hold
+ifneq ($(filter $(DESIGN_NAME),$(FEED_MACRO_UNITS)),)
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))bnt_feed_macros.tcl
+endif
 
-# slow and fast corners; the macro has one Liberty file, used at both
+# slow and fast corners; each macro has one Liberty file, used at both
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -29,8 +35,8 @@ export PLACE_DENSITY ?= 0.60
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
 
 # pins on every track of two layer pairs, because some units have over 3,000 ports on a small
-# die. The line buffer keeps every second track of M4 and M5 free for its macros' pins.
-ifneq ($(DESIGN_NAME),bnt_buf)
+# die. The units with macros keep every second track of M4 and M5 free for the macros' pins.
+ifeq ($(filter $(DESIGN_NAME),bnt_buf $(FEED_MACRO_UNITS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
