@@ -60,18 +60,18 @@ def main():
     parser.add_argument("units", nargs="+", type=Path, help="a unit's build folder")
     args = parser.parse_args()
 
-    header = "unit          area um2  util %   WC setup  WC hold   BC setup  BC hold  unrouted  DRC"
+    header = f"{'unit':20}  area um2  util %   WC setup  WC hold   BC setup  BC hold  unrouted  DRC"
     print("layout figures, slack in ps\n" + header)
     failed = []
     for folder in args.units:
         try:
             figures = unit_figures(folder)
         except (OSError, ValueError) as error:
-            print(f"{folder.name:12}  no figures: {error}")
+            print(f"{folder.name:20}  no figures: {error}")
             failed.append(folder.name)
             continue
         slacks = [slack for pair in (figures["corners"][c] for c in CORNERS) for slack in pair]
-        print(f"{folder.name:12}  {figures['area']:8.0f}  {figures['util']:6.1f}  "
+        print(f"{folder.name:20}  {figures['area']:8.0f}  {figures['util']:6.1f}  "
               + "  ".join(f"{slack:8.1f}" for slack in slacks)
               + f"  {figures['unrouted']:8d}  {figures['drc']:3d}")
         if min(slacks) < 0 or figures["unrouted"] or figures["drc"]:
