@@ -76,7 +76,8 @@ pnr_params = $(strip $(foreach p,$(PNR_SIZE),$(if $(shell grep -E 'parameter +in
 # The feed handler's sizes are constants of its package, so its layout is unit by unit at full
 # size. The buffer and the sequencer are past 40,000 cells, and are laid out by their
 # submodules: one bank of the buffer (four RAM macros), and the sequencer's hold store, timers
-# and decision. bnt_feed_rx is laid out as line A.
+# and decision. bnt_feed_csr is past 40,000 cells too, but has no parameter or submodule to cut
+# it by, and is laid out whole. bnt_feed_rx is laid out as line A.
 FEED_PNR_UNITS := bnt_feed_rx bnt_feed_req bnt_feed_out bnt_feed_csr bnt_feed_buf_bank \
 	bnt_feed_seq_hold bnt_feed_seq_timer bnt_feed_seq_decide
 FEED_PNR_OUT := $(BUILD)/pnr-feed
