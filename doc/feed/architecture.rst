@@ -377,10 +377,10 @@ pushes of a decision always fit. A timer expiry may push a record or a request, 
 re-examination a record, a request or a free on either line. An arrival may push a record, a
 request and a free on its own line, unless it is classed as pushing no record.
 
-An arrival is classed from the channel's registered state in the cycle after it is first
-offered, because its offer is then known to be stable, and is used in the next cycle. It
-pushes no record or request, and waits only for room in its line's free queue, when it is
-one of these:
+An arrival is classed in every cycle from the channel's registered state, and the class is
+used in the next cycle if the arrival waited from the one cycle to the next, because its
+offer is then known to be the same. It pushes no record or request, and waits only for room in its line's free
+queue, when it is one of these:
 
 * an ARR_DROP, or any packet of an ENDED channel;
 * a data packet with N <= E of a channel in RUN, WAIT or RECOVER (a duplicate, or an
@@ -571,5 +571,5 @@ reservation fits in both sub-banks, that a write queue holds at most two writes 
 of a cycle and that a read never passes a queued write to its cell. bnt_feed_seq asserts that
 every gap decision has G > E, that every record, request and free push of a decision was
 counted in the room of its pick, that an arrival classed as pushing no record leaves E, the
-mode, the pending flag and the timer alone, and that an arrival so classed with room in its
-free queue is picked.
+mode, the pending flag and the timer alone, and that while an arrival so classed is offered
+with room in its free queue, some event is picked in that cycle.

@@ -10,7 +10,8 @@ check, each given here with the case it guards against. Every fix is part of the
 the Benitoite feed handler interface.
 
 Rows FR8 to FR10 come from the same kind of check, made later on the RTL, and changed the
-design. The last column names the covering tests and what was run of them on the RTL as it
+design. Rows FR11 to FR16 come from a check of the documents after that change, worked from
+their rules alone. The last column names the covering tests and what was run of them on the RTL as it
 now stands. Harness tests (t\_ names) run in make test from the harness's default list, in
 Verilator and in the second simulator, and unit testbenches (unit/ names) in both
 simulators on seeds 1 to 3. The protocol and pipeline models are run by ``make model``.
@@ -123,11 +124,64 @@ simulators on seeds 1 to 3. The protocol and pipeline models are run by ``make m
        push a record of 24 beats, so the last channel's gap record can wait behind 96 such
        records and 31 gap records, far beyond the gap bound's constant of 256 cycles.
      - serious
-     - The bound allows R + 1 waits of W = 48 x (3 x NUM_CH + 14) + NUM_CH cycles, which is
-       5,312 cycles at 32 channels (interface, section Bounds).
+     - The bound allows R + 2 waits of W = 48 x (3 x NUM_CH + 14) + NUM_CH cycles, which is
+       5,312 cycles at 32 channels, and the channel's pending re-examination (FR11)
+       (interface, section Bounds).
      - t_bounded_loss_all (seeds 1 and 2, in Verilator only) passed with gaps of at most
        1,280 and 1,506 cycles against bounds of 6,312 and 22,448, and t_bounded_loss
        passed.
+   * - FR11
+     - Line A holds 127 packets of channel X behind a loss, and line B, 100 cycles behind,
+       forwards each of them first, which leaves A's heads at or below E while some 30
+       other channels are pending. E then stops at a packet lost on both lines. X's
+       re-examination frees one stale head an event and is offered once a rotation of the
+       pending channels, so it ends some 12,400 cycles later, and no gap decision is taken
+       before that. The bound of SKEW_WINDOW + R x RETX_TIMEOUT + (R + 1) x W had no term for
+       it, and an expiry that found the re-examination pending lost its turn.
+     - serious
+     - The bound gains V = (H + 1) x 4 x NUM_CH x 48 cycles for H heads at or below E when E
+       stops, up to 1,579,008 cycles at 32 channels, and one more W for the lost turn. The
+       pick was not changed, so V stays large where many stale heads are held.
+     - Stated in the interface only. No test builds the case, and t_bounded_loss_all (seeds 1
+       and 2) passed well inside the bound without it.
+   * - FR12
+     - With CH_HOLD_LIMIT 1, a packet held while the channel's re-examination is pending takes
+       the held cells over the limit but takes no gap decision, so the gap record comes from
+       the event that ends the re-examination, not from that arrival as the bound said.
+     - minor
+     - The hold-limit bound names either decision and adds V.
+     - t_bounded_loss_all seed 3 (the verification branch) passed at 8 cycles against 2,208,
+       with no re-examination pending, so the added term is not exercised.
+   * - FR13
+     - A row of the interface's table of meeting requests still said that a cell write goes
+       ahead of a read of the same sub-bank, against the architecture's new rule.
+     - minor
+     - The row states the new rule: a read goes ahead of queued writes to other cells and
+       waits for a queued write to its own cell.
+     - The buffer unit testbench checks every cell read against its write, and passed.
+   * - FR14
+     - The reader's change of sub-bank between two packets can meet the line's change of write
+       phase on the same sub-bank, so that a read waits two cycles in a row, not at most one a
+       cell as the bound's reason said.
+     - minor
+     - The bound allows up to 24 cycles of waiting in each record of 24 beats instead. That
+       allowance is measured, not proved.
+     - The buffer unit testbench (unit/feed_buf) saw at most 2 cycles lost within one packet
+       and a longest wait of 2 cycles at full write load, and passed.
+   * - FR15
+     - The architecture said that a waiting arrival is classed once, in the cycle after its
+       offer. A class kept while the arrival waits for its free queue could be many decisions
+       old and let a forwarded packet into a full record queue.
+     - minor
+     - The RTL forms the class again in every cycle, and the architecture now says so.
+     - The sequencer unit testbench passed with its assertions that every push was counted in
+       the room of its pick.
+   * - FR16
+     - The architecture stated that a classed arrival with room is picked, which fails when
+       both lines offer such an arrival in one cycle, since one event is picked a cycle.
+     - minor
+     - The assertion, as in the RTL, is that some event is picked in that cycle.
+     - The sequencer unit testbench passed with the assertion.
    * - FN1
      - A channel is turned off with packets on its lists and armed again with a new start. If
        the lists were kept, the new session would find the old packets at their heads, and
@@ -210,3 +264,7 @@ F = P + 62, for P payload bytes.
      - 48 x (3 x 32 + 14) + 32 = 5,312 at 32 channels, a record of 24 beats taking at most
        48 cycles (interface, section Bounds). The constant of 256 cycles given before allowed
        for 8 records ahead of the gap record and no other channel's expiry.
+   * - gap bound term V
+     - up to 1,579,008 cycles
+     - (256 + 1) x 4 x 32 x 48 = 1,579,008 at 32 channels with both hold stores full of
+       stale heads of the gap's channel, and 0 with none.

@@ -488,19 +488,20 @@ Bounds
 ------
 
 With records always ready, a gap opened at E (a line past E, and E not moving) ends by a data
-or a gap record at E within SKEW_WINDOW + R x RETX_TIMEOUT + (R + 1) x W cycles, where R is
-RETX_RETRIES + 1 when CH_CTRL.RETX is set and 0 when it is clear, and W depends on the number
-of channels:
+or a gap record at E within SKEW_WINDOW + R x RETX_TIMEOUT + (R + 2) x W + V cycles, where R
+is RETX_RETRIES + 1 when CH_CTRL.RETX is set and 0 when it is clear, W depends on the number
+of channels and V on the re-examination that is pending when E stops:
 
 W = 48 x (3 x NUM_CH + 14) + NUM_CH = 48 x 110 + 32 = 5,312 cycles at NUM_CH = 32
 
 (962 cycles at NUM_CH = 2). A gap is decided by at most R + 1 timer expiries, the skew
 window's and one at each RETX_TIMEOUT. W bounds the time from one expiry to its decision, and
 from the last expiry to the header beat of the gap record that it pushes. The timer restarts
-at the decision, so the waits of the R + 1 expiries add. W counts records of at most
-MAX_CELLS + 1 = 24 beats, each sent within 48 cycles (one beat a cycle, and at most one cycle
-a cell that the buffer's reader waits for a queued cell write). The records that W allows for
-are these:
+at the decision, so the waits of the R + 1 expiries add. An expiry that finds the
+re-examination pending does nothing and waits once more, which is the extra W. W counts
+records of at most MAX_CELLS + 1 = 24 beats, each sent within 48 cycles (24 beats at one a
+cycle, and up to 24 cycles in which the buffer's reader waits for queued cell writes while it
+reads the record's cells). The records that W allows for are these:
 
 * 14 records ahead of the expiry when its timer runs out: 8 in the record queue, 4 in the
   sequencer's pipeline and output queue, one being sent, and one record's time for the
@@ -512,11 +513,23 @@ are these:
   re-examination that can push a record are picked, each a record of up to 24 beats
   (3 x NUM_CH records). Events that push no record can be picked in between and add no beats.
 
-Where the channel's held cells exceed CH_HOLD_LIMIT, the decision of the arrival that took
-them over the limit pushes the gap record, and its header beat leaves within
-48 x (14 + 4 x ARR_DEPTH) = 2,208 cycles of that packet's last beat. This allows for the 14
-records above and for at most ARR_DEPTH arrivals of its line up to and including it, before
-each of which at most three other events are picked. The bound is for one E. A gap longer
+No gap decision is taken while the channel's re-examination is pending, and the
+re-examination handles one list head an event. Where the channel holds H heads at or below E
+when E stops (H <= 2 x HOLD_DEPTH), the re-examination takes H + 1 events of the channel.
+Each is picked after at most NUM_CH - 1 re-examinations of other channels and at most three
+other events before each of them, and each pick takes at most 48 cycles, so
+
+V = (H + 1) x 4 x NUM_CH x 48 cycles, at most 257 x 6,144 = 1,579,008 cycles at NUM_CH = 32,
+
+and V = 0 where the channel holds no head at or below E when E stops.
+
+Where the channel's held cells exceed CH_HOLD_LIMIT, the gap record is pushed by the
+decision of the arrival that took them over the limit, or, where the channel's
+re-examination is pending, by the event that ends the re-examination. Its header beat leaves
+within 48 x (14 + 4 x ARR_DEPTH) + V = 2,208 + V cycles of that packet's last beat. This
+allows for the 14 records above, for at most ARR_DEPTH arrivals of its line up to and
+including it, before each of which at most three other events are picked, and for the
+pending re-examination. The bound is for one E. A gap longer
 than RETX_MAX_COUNT that the server answers in parts moves E at every answer, which restarts
 the timeout and the retry count, so such a gap has a bound for each part and none for the
 whole.
@@ -744,8 +757,9 @@ Where requests meet
      - Admission counts the cells free at the end of the previous cycle, so a frame can be
        refused (OVF_CELLS) in the cycle before the cells it needs come back.
    * - A cell is written and a record reads the same sub-bank in one cycle
-     - The write goes first and the read waits. A record never carries a cell before its
-       write.
+     - The read goes ahead of queued writes to other cells and waits for a queued write to
+       its own cell, so a record never carries a cell before its write. The order of the
+       accesses is otherwise left to the buffer and is not seen at the ports.
    * - An APB write to a channel's settings, CH_CTRL included, within 8 cycles before a frame
        of it is matched
      - The frame sees the old or the new setting, which one is free. A frame of a channel
