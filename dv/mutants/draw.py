@@ -145,6 +145,17 @@ def mutations(code, rng):
     return [(op, new) for op, new in found.items() if new and new != code]
 
 
+# each block's design list, the files that belong to no unit, its unit testbenches and its
+# harness group
+BLOCKS = {
+    "iocb": {"list": "rtl/bnt_iocb.f", "exclude": ["bnt_pkg.sv", "bnt_iocb.sv"],
+             "units": lambda name: not name.startswith("feed_"), "harness": "tb"},
+    "feed": {"list": "rtl/feed/bnt_feed.f",
+             "exclude": ["bnt_pkg.sv", "bnt_feed_pkg.sv", "bnt_feed_seq_pkg.sv", "bnt_feed.sv"],
+             "units": lambda name: name.startswith("feed_"), "harness": "feed"},
+}
+
+
 def candidates(path):
     """Yields (line number, text, kind) for every line that an operator can change."""
     in_comment = in_assertion = False
@@ -171,17 +182,19 @@ def candidates(path):
             yield number, line.strip(), "control" if CONTROL.search(code) else "other"
 
 
-def owners(root, design_list, exclude):
-    """Maps each unit RTL file to (unit, test): a unit testbench that compiles it, else the
-    top-level harness."""
+def owners(root, block):
+    """Maps each unit RTL file of the block to (unit, test): one of the block's own unit
+    testbenches that compiles it, else the block's top-level harness."""
     units = {}
     for files in sorted((root / "dv/unit").glob("*/files.f")):
-        for entry in files.read_text().split():
-            units.setdefault(entry, (files.parent.name, f"unit/{files.parent.name}"))
+        if block["units"](files.parent.name):
+            for entry in files.read_text().split():
+                units.setdefault(entry, (files.parent.name, f"unit/{files.parent.name}"))
     owner = {}
-    for entry in (root / design_list).read_text().split():
-        if entry.startswith("rtl/") and Path(entry).name not in exclude:
-            owner[entry] = units.get(entry, (Path(entry).stem.removeprefix("bnt_"), "tb"))
+    for entry in (root / block["list"]).read_text().split():
+        if entry.startswith("rtl/") and Path(entry).name not in block["exclude"]:
+            owner[entry] = units.get(entry, (Path(entry).stem.removeprefix("bnt_"),
+                                             block["harness"]))
     return owner
 
 
@@ -204,9 +217,8 @@ def main():
     parser.add_argument("--table", type=Path, default=None)
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--list", default="rtl/bnt_iocb.f", help="design file list")
-    parser.add_argument("--exclude", nargs="*", default=["bnt_pkg.sv", "bnt_iocb.sv"],
-                        help="files that belong to no unit")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="iocb",
+                        help="draw from this block's units")
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
     parser.add_argument("--kind", choices=["control", "other"],
                         help="draw every row from one kind")
@@ -229,7 +241,7 @@ def main():
         write_table(kept, last_id, table)
         return 0
 
-    owner = owners(args.root, args.list, set(args.exclude))
+    owner = owners(args.root, BLOCKS[args.block])
     taken = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "other": []}
     texts = {}
