@@ -1528,6 +1528,19 @@ module tb_feed_seq;
     all_off();
   endtask
 
+  // a session learned from its end packet, whose record carries the end's number
+  task automatic test_learn_from_end();
+    set_global(200, 300, 2, 16);
+    config_ch(10, 1'b1, 1'b0, 0, 2000);
+    enable_ch(10);
+    if (m_mode[10] != MODE_ARMED) fail("not armed for learning");
+    send(1, 10, ARR_END, 700, 0);
+    wait_idle("learn from an end");
+    expect_state(10, MODE_ENDED, 700, "learn from an end");
+    if (!m_learned[10]) fail("learn from an end: session not learned");
+    all_off();
+  endtask
+
   // end of the session with and without held packets
   task automatic test_end();
     set_global(20000, 300, 2, 16);
@@ -1781,6 +1794,7 @@ module tb_feed_seq;
     test_outcomes();
     test_hold_full();
     test_learning();
+    test_learn_from_end();
     test_end();
     test_off_rearm();
     test_random("line arbitration", 20000, 400, 600, 2, 64, 200, 20, 0, 30, 1'b1);
