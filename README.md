@@ -1,10 +1,12 @@
 # Benitoite-IOCB
 
-This repository holds two blocks of the host side of a trading NIC, each usable alone: the
-I/O-coherent bridge `bnt_iocb` and the market-data feed handler `bnt_feed`. They share the
-clock, the library modules of `rtl/` (FIFO, round-robin arbiter, RAM wrappers) and the build.
-The feed handler is described under [Feed handler](#feed-handler). Documents, layout and
-building cover both blocks, and the other sections are the bridge's.
+This repository holds the blocks of the host side of a trading NIC, each usable alone: the
+I/O-coherent bridge `bnt_iocb`, the market-data feed handler `bnt_feed`, and the specification
+of the inline pre-trade risk gate `bnt_gate`, whose RTL is not written yet. The two built blocks
+share the clock, the library modules of `rtl/` (FIFO, round-robin arbiter, RAM wrappers) and
+the build. The feed handler is described under [Feed handler](#feed-handler) and the risk gate
+under [Risk gate](#risk-gate). Documents, layout and building cover every block, and the other
+sections are the bridge's.
 
 Benitoite-IOCB (`bnt_iocb`) is a 512-bit I/O-coherent bridge for the host side of a NIC. Two
 receive pipes write over AXI4. Every write is split into 64-byte lines, and every line takes
@@ -16,8 +18,9 @@ when its ownership is already held. Snoops are looked up in a CAM port of their 
 answered in a fixed three cycles. Registers are on APB.
 
 The bridge has every feature of its specification (release 1.0). Since that release, its commit
-select reads registered ready vectors and a starved line commits in the cycle after its grant,
-for timing. What it still misses is listed under [Known issues](#known-issues).
+select reads registered ready vectors, a starved line commits in the cycle after its grant from
+a flag registered at the grant, and the buffer compares its same-slot forwarding from registered
+addresses, for timing. What it still misses is listed under [Known issues](#known-issues).
 
 ```
                  +---------------------------- bnt_iocb -----------------------------+
@@ -61,9 +64,9 @@ every message, holds packets that arrive ahead of a gap until the other line fil
 retransmission server for what both lines lost, and gives the host one in-order stream of
 records per channel. A gap that cannot be filled within its time and buffer limits is reported
 by a gap record, and delivery goes on. It runs on the bridge's clock and reset and shares only
-the library modules with it. The block is in development and not released: its RTL is complete
-and runs end to end in the harness, and the work still open is listed under
-[Feed handler known issues](#feed-handler-known-issues).
+the library modules with it. The block is not released: its RTL is complete, runs end to end
+in the harness and takes part in every CI target, and what still stands in the way of a release
+is listed under [Feed handler known issues](#feed-handler-known-issues).
 
 ```
                   +------------------------------ bnt_feed ------------------------------+
@@ -111,38 +114,114 @@ are `make -C dv/feed/tb full`.
 | line arbitration, as above, 5,000 packets a line at skews of 425, 0 and 257 cycles | as above | no drop, no gap record, every message once and in order | `make test` (t_line_rate) |
 | retransmission as below, 200,000 packets a line | every lost message recovered, no gap record | all 88 common losses recovered, no gap record, request 11 cycles after the arrival that made the gap definite | `make -C dv/feed/tb full` (t_retx) |
 | error frames at 200,000 packets a line, 1% in each class | none forwarded, each counted once, no gap record | 6,830 and 6,732 faulty frames on A and B, each counted once in its class, none forwarded, no gap record | `make -C dv/feed/tb full` (t_errors) |
-| bounded loss at 200,000 packets a line, silent server | every gap a gap record within the bound | 1,040 gaps, worst life 3,328 cycles against a bound of 3,556 | `make -C dv/feed/tb full` (t_bounded_loss) |
+| line arbitration on one channel, both lines at the input contract, 1-20 messages of 20-60 bytes, B delayed 425 and 0 cycles, 0.1% lost per line and none on both, 200,000 packets a line | no drop, no gap record, every message once and in order | no drop, no gap record, every message once and in order (399,596 and 399,578 frames); catch-up after a loss at skew 425 from the filling copy's last beat to the last held packet's record, worst 215 and mean 204.5 cycles | `make -C dv/feed/tb full` (t_line_rate_one) |
+| line arbitration on one channel as above, 20,000 packets a line | as above | as above; catch-up worst 209, mean 203.7 cycles | `make test` (t_line_rate_one) |
+| bounded loss at 200,000 packets a line, silent server | every gap a gap record within the bound | worst life 3,328 cycles against a bound of 24,548 | `make -C dv/feed/tb full` (t_bounded_loss) |
+| bounded loss with all 32 channels losing one packet slot on both lines together, repeated, records ready | every gap a gap record within the specification's bound | worst life 1,280 cycles against 6,312 (retransmission off), 1,506 against 22,448 (silent server), 8 against 2,208 (hold limit) | `make test` (t_bounded_loss_all) |
+| frames cut inside their headers, 228 a seed among good traffic | each counted once in the class of the zero-fill rule, no effect on good traffic | 96 ERR_PROTO, 58 ERR_IPV4 and 74 ERR_LENGTH a seed, each as the reference model expects; no drop or gap among the good frames | `make test` (t_cut_headers) |
 | latency of an in-order packet, block otherwise idle | header beat at most 8 cycles after the last input beat | 8 cycles worst, 7.17 mean | `make test` (t_latency) |
 | retransmission, 0.05% lost on both lines and 0.1% more on one, half the input contract, server at 2,000 cycles, 24,000 packets a line | every lost message recovered, no gap record, request within 16 cycles of the gap becoming definite | all recovered, no gap record, request 11 cycles after the arrival that made the gap definite (also with a lossy server) | `make test` (t_retx) |
-| bounded loss, silent server | every gap a gap record within the specification's bound | 38 gaps, worst life 3,140 cycles against a bound of 3,556 | `make test` (t_bounded_loss) |
+| bounded loss, silent server | every gap a gap record within the specification's bound | 38 gaps, worst life 3,140 cycles, within the bound | `make test` (t_bounded_loss) |
 | error frames, 1% of frames in each class on both lines | none forwarded, each counted once in its class | 420 faulty frames, each counted once in its class, none forwarded | `make test` (t_errors) |
 | back-pressure, records ready 50% of cycles with a long stall (t_backpressure), and two stalls of 20,000 cycles at the input contract (t_rec_stall) | no deadlock, every cell free when idle, every drop counted, no message twice | 5,949 and 8,231 frames dropped and counted, every cell and hold descriptor free at the end, records tile every channel | `make test` (t_backpressure, t_rec_stall) |
-| clock, full block at the ASAP7 slow corner, before placement | 425 MHz, no negative slack | worst slack +62.7 ps, total negative slack 0 (313,111 cells, 67,152 registers, 14 macros) | `make synth-feed` |
+| clock, full block at the ASAP7 slow corner, before placement | 425 MHz, no negative slack | worst slack +112.7 ps, total negative slack 0 (327,008 cells, 69,305 registers, 14 macros) | `make synth-feed` |
+| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units laid out (see [Feed handler layout](#feed-handler-layout)) | `make pnr-feed` |
+| routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr-feed` |
+| synthesized netlist at full size | passes one top-level test, every control output known after reset from X | t_smoke passes, all six control outputs known (326,151 cells) | `make gls-feed` |
+| line and branch coverage of the feed handler's RTL, after exclusions | 90% each | 100.0% of lines (343), 100.0% of branches (488); 99.7% and 99.6% before the three exclusions | `make coverage` |
+| cover points of the feed handler's test plan hit | every one | 169 of 169 | `make coverage` |
+| buffer pool at 32 cells: no cell handed out while held, free count and reservations exact | proved | proved by k-induction (depth 8) | `make formal` |
+| sequencer at two channels: records tile each channel's sequence space | proved | no failure within 9 cycles of reset (bounded check, depth 9); not proved | `make formal` |
+| sequencer: every gap ends within the specification's bound | proved | not proved; checked as SVA in unit/feed_seq_props, and by t_bounded_loss_all | `make formal`, `make test` |
+| mutants, 30 one-line RTL faults of the feed handler (deliberate test bugs) | each caught or proved equivalent, at most two waived | 29 caught, 1 proved equivalent, none waived | `make mutants-ci` |
 | protocol models of the channel and the sequencer pipeline | no deadlock, no ordering or hold-store violation | none found (3,646,323 states in 54 s and 1,078,613 states in 58 s) | `make model` |
 
-The unit testbenches of the receive, buffer, sequencer, request, output and register units
-and the 36 runs of the harness list pass in Verilator and in the second simulator. The buffer
-unit testbench measures the packet reader at 0.950 cells per cycle while both lines write a
-cell every cycle (0.974 with a line at the input contract), against one cell per cycle in the
-architecture; the record stream needs at most 0.58 beats per cycle.
+The unit testbenches of the receive, buffer, sequencer, request, output and register units,
+the property testbenches of the buffer pool and the sequencer, and the 55 runs of the harness
+list pass in Verilator and in the second simulator. The buffer unit testbench measures the
+packet reader at 0.997 to 0.998 cells per cycle with a change of the write phase at every
+frame, 0.996 with a line at the input contract, and 0.980 to 0.986 while both lines write a
+cell every cycle, against one cell per cycle in the architecture; the record stream needs at
+most 0.58 beats per cycle.
+
+### Feed handler layout
+
+The feed handler's sizes are constants of its package, not parameters, so `make pnr-feed`
+lays it out unit by unit at full size, from the layout configuration and constraints of the
+bridge (`syn/pnr/`). `make pnr` runs `make pnr-bridge` and then `make pnr-feed`. The buffer
+and the sequencer are past 40,000 cells, so they are laid out by their submodules: one bank of
+the buffer with its four `fakeram7_256x256` macros, and the sequencer's hold store (three
+`fakeregfile_128x64` macros), timers and decision. The register unit, at 46,035 cells, has no
+parameter or submodule to cut it by and is laid out whole. The receive unit is laid out as
+line A. The macros of the bank and of the hold store are placed by
+`syn/pnr/bnt_feed_macros.tcl` in one row along the top of the core, with their pins on routing
+tracks and clear of the power straps, as in the bridge's line buffer.
+
+Layout of each unit at 425 MHz (2.353 ns), ASAP7 slow (WC) and fast (BC) corners, after
+detailed routing and extraction, `make pnr-feed`:
+
+| unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bnt_feed_rx | 38,829 | 7,023 | 58.9% | 382.4 | 74.3 | 679.0 | 15.0 | 0 | 0 |
+| bnt_feed_req | 21,086 | 3,682 | 53.5% | 868.9 | 63.2 | 907.5 | 31.4 | 0 | 0 |
+| bnt_feed_out | 14,043 | 2,820 | 60.2% | 500.0 | 58.6 | 732.0 | 22.6 | 0 | 0 |
+| bnt_feed_csr | 46,035 | 7,889 | 55.3% | 304.5 | 72.4 | 1,012.8 | 33.2 | 0 | 0 |
+| bnt_feed_buf_bank | 33,818 | 17,360 (11,008 of macros) | 49.0% | 143.7 | 89.2 | 565.8 | 31.8 | 0 | 0 |
+| bnt_feed_seq_hold | 9,576 | 2,519 (826 of macros) | 52.2% | 413.7 | 81.0 | 1,080.1 | 16.4 | 0 | 0 |
+| bnt_feed_seq_timer | 4,158 | 637 | 50.0% | 553.4 | 69.2 | 1,114.2 | 23.3 | 0 | 0 |
+| bnt_feed_seq_decide | 4,293 | 650 | 60.3% | 46.7 | 0.0 | 496.8 | 0.0 | 0 | 0 |
+
+Every figure meets its target. The routed netlist of each unit was proved equal to its RTL by
+the equivalence checker in `make pnr-feed`, which took 831 s with 3 cores (`PNR_CORES=3`).
+bnt_feed_seq_decide has no registers, so it is timed from its input ports to its output ports,
+and its hold slack of 0 is that of ports wired to ports. Most of the area that bnt_feed_rx
+gains over synthesis is the 6,784 hold buffers that the layout adds after the clock tree,
+because every input has a minimum delay of 0 and the unit has 14,449 port bits, most of them
+channel settings and channel view.
+
+The layouts stand for the full block as follows. Laid out at full size are the receive unit
+with its match across all 32 channels, the request unit, the output unit, the register unit,
+a buffer bank with its macros, pools, write queues and links, and the sequencer's hold store,
+timers and decision. Line B's receive unit, the second bank and the second hold store are the
+same logic. Timed only by `make synth-feed` are the buffer's packet reader and skid queue, the
+sequencer's own logic (channel state, event pick, bypass, output stage and queues, some 75,000
+of its 102,000 cells), the top level's join of counter events, and every path between units,
+which the layouts cut at the unit ports with 30% of the period as port delay on each side.
 
 ### Feed handler known issues
 
 The list below is also in [dv/known_issues.txt](dv/known_issues.txt). Every test of the feed
-handler passes, and no data corruption or hang is known. The block is not released because
-its closure (coverage, proofs, mutants and layout) is still to be done.
+handler passes, and no data corruption or hang is known. The block is not released, because
+its gap bound is not proved, its sequencer's own logic is in no layout, and the bound's term
+for a pending re-examination is far larger than the rest of the bound.
 
 | entry | what is missing, and why |
 | --- | --- |
-| closure | `make coverage`, `make formal` and `make mutants-ci` take the bridge alone. The feed handler has no cover points, proofs or mutant rows yet, and its line and branch coverage is not measured. |
-| layout | `make pnr` and `make gls` take the bridge alone. The feed handler (313,111 cells) has been synthesized and timed before placement only. |
-| reader rate | The buffer's packet reader loses a cycle at each change of the write phase, 0.950 cells per cycle against one in the architecture, while both lines write every cycle. |
+| gap bound proof | `make formal` does not prove the gap bound: W is 962 cycles at two channels, and the lemmas on the timers and the event pick were not written. The bound is checked as SVA in `unit/feed_seq_props` on gaps in which records, requests and frees stayed ready, and by t_bounded_loss_all at the top level. |
+| record tiling proof | The sequencer's record tiling is a bounded check of depth 9 from reset at two channels, with the configuration held constant. |
+| pool frees | The buffer pool's proof assumes that every free names a held cell once; that the reader and the walker free exactly each packet's cells is checked in `unit/feed_buf_props` only. |
+| re-examination term | The bound's term V for a re-examination pending when E stops reaches 1,579,008 cycles at 32 channels, because the re-examination source rotates over every pending channel and takes one list head an event. Keeping a channel until its re-examination ends, or freeing a list's stale heads in one decision, would shrink it; neither was done, and no test builds the case. |
+| layout | `make pnr-feed` lays out the buffer and the sequencer by their submodules only, so the buffer's reader, the sequencer's own logic, the top level's event join and the paths between units are timed before placement only. The register unit is laid out whole at 46,035 cells. `make gls-feed` runs the synthesized netlist, not a routed one. |
+| reader balance | While both lines write a cell every cycle, the buffer's packet reader reads 0.980 to 0.986 cells per cycle, because changes of the write phase pile up on one sub-bank; the architecture states one cell per cycle. |
 | latency margin | The latency target is met with no margin for a one-beat frame or one whose last beat starts a cell (8 cycles). |
-| cut headers | No harness test sends a frame cut inside its headers, so the rule that bytes past a frame's end read as zero is checked in the receive unit testbench and the reference model only. |
-| record room | The sequencer takes an event only when the record queue has room, so a long catch-up of held packets on one channel at full rate holds arrivals back, which can end as OVF_CELLS. The line arbitration target at 32 channels shows no drop; a single channel at full rate is not measured. |
-| gap bound | The bound's constant of 256 cycles assumes few channels expire together; 32 expiries queued behind full records would exceed it. The harness measures one channel's gaps at a time. |
+| mutants | No mutant row fell in the buffer's files, and none runs the feed harness. |
 | counters | The 64-bit counters are never run past 2^32 events in a test. |
 
+## Risk gate
+
+The risk gate (`bnt_gate`) sits on the NIC's order-entry path. It checks every Enter Order
+and Replace Order against per-symbol and per-session limits, forwards the orders that pass,
+drops the others with a reject record, and keeps open exposure, positions and credit current
+from the exchange's responses, so that no order can take a symbol or a session past a limit
+even if every open order were filled. Its specification, architecture, design review table
+and protocol models are in `doc/gate/`, and the register header is
+[sw/bnt_gate_regs.h](sw/bnt_gate_regs.h), compiled by `make test`. The RTL and the harness are
+not written yet; the two protocol models pass `make model`:
+
+| figure | required | measured | make target |
+| --- | --- | --- | --- |
+| order lifecycle model: one session, one symbol, three UserRefNums, quantities 0-3 | no exposure below what the exchange could fill, no room below zero, every reservation released, no unexpected message, no deadlock | none found (2,572,073 states in 73 s) | `make model` |
+| event pipeline model: two symbols, four slots, seven meeting cases at every spacing | entry and symbol state at the decision equal the tables, replays exact, decisions in pick order, every run ends | none found (80,198 states in 2 s), after the replay fix that the model showed was needed | `make model` |
 
 ## Documents
 
@@ -157,7 +236,12 @@ its closure (coverage, proofs, mutants and layout) is still to be done.
 | [doc/feed/interface.rst](doc/feed/interface.rst) | the feed handler's ports, frames, records, sequencing, errors, reset and registers |
 | [doc/feed/architecture.rst](doc/feed/architecture.rst) | the feed handler's units, the signals between them, buffer, sequencer and hold store |
 | [doc/feed/models.rst](doc/feed/models.rst) | the feed handler's two protocol models and what they check |
-| [doc/feed/design_review.rst](doc/feed/design_review.rst) | faults found in the feed handler's plan, their fixes and covering tests |
+| [doc/feed/design_review.rst](doc/feed/design_review.rst) | faults found in the feed handler's plan and its later changes, their fixes and covering tests |
+| [doc/feed/verification.rst](doc/feed/verification.rst) | the feed handler's test plan: checks, tests and cover points for each rule |
+| [doc/gate/interface.rst](doc/gate/interface.rst) | the risk gate's ports, messages, checks, exposure accounting, meeting table, registers, errors, reset and targets |
+| [doc/gate/architecture.rst](doc/gate/architecture.rst) | the risk gate's units, merge, pipeline, forwarding, speculation and replay, tables and budgets |
+| [doc/gate/design_review.rst](doc/gate/design_review.rst) | faults found in the risk gate's plan and specification, their fixes and the tests that will cover them |
+| [doc/gate/models.rst](doc/gate/models.rst) | the risk gate's two protocol models and what they check and leave out |
 | [tools/README.rst](tools/README.rst) | the tool flow: which tool runs each step, and versions |
 
 ## Layout
@@ -170,17 +254,18 @@ its closure (coverage, proofs, mutants and layout) is still to be done.
 | `dv/feed/tb/`, `dv/feed/refmodel/` | the feed handler's C++ harness, and its frame library and reference model |
 | `dv/tb/`, `dv/refmodel/` | top-level C++ harness and the transaction-level reference model |
 | `dv/cover/` | cover points bound into the design for `make coverage` |
-| `dv/model/` | rumur models of the host-port protocol, the tracker pipeline, the feed channel protocol and the sequencer pipeline |
+| `dv/model/` | rumur models of the host-port protocol, the tracker pipeline, the feed channel protocol, the sequencer pipeline, and the risk gate's order lifecycle and event pipeline |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | directed cases written by the project |
-| `formal/` | SymbiYosys proofs of the ordering and snoop units |
+| `formal/` | SymbiYosys proofs of the ordering and snoop units, and of the feed handler's buffer pool and sequencer |
 | `syn/` | timing constraints, and the layout configuration and report script (`syn/pnr/`) |
 | `tools/` | make include and scripts of the in-house tool flow |
 
 ## Building and testing
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`, `make elab`,
-`make mutants-ci`, `make coverage` and `make formal`. The test command is:
+`make mutants-ci`, `make coverage` and `make formal`, each over both built blocks. The test
+command is:
 
 ```
 make test
@@ -189,22 +274,24 @@ make test
 It runs the unit testbenches of both blocks (three seeds each), both reference models'
 self-tests, a compile of both register headers and both top-level harness lists
 (`dv/tb/tests.list`, results `tb/...`, and `dv/feed/tb/tests.list`, results `feed/...`), and
-closes with `N passed, M failed`. The unit testbenches, among them `ord_props` and `snp_props` with the
-simulation assertions of the formal property modules, and the whole harness list run in
+closes with `N passed, M failed`. The unit testbenches, among them `ord_props`, `snp_props`,
+`feed_buf_props` and `feed_seq_props` with the simulation assertions of the formal property
+modules, and the whole harness list run in
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
-run and are reported, but do not fail the target. `make lint` and `make elab` take both
-blocks; `make coverage`, `make formal` and `make mutants-ci` take the bridge alone so far.
-`.ci/run` took 20.3 minutes of wall time on an 8-core machine that was running other jobs at
-the same time, from a fresh clone with an empty HOME (356 passed, 0 failed in `make test`). It
-has not been run on a 2-core machine.
+run and are reported, but do not fail the target. `make lint`, `make elab`, `make coverage`,
+`make formal` and `make mutants-ci` take both blocks. CI_RUN_FIGURES
 
 Other targets: `make synth` and `make synth-feed` (full-size synthesis and timing of each
-block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout of each unit,
-below), `make model` (protocol models), `make -C dv/tb full` (requirement-size runs) and
-`make -C dv/tb sweep` (line rate against home latency), all outside CI. `make gls`, also
-outside CI, synthesizes the design at 16 trackers and 4 chains with the full buffer, runs
+block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout
+of each unit of both blocks, `make pnr-bridge` and `make pnr-feed`), `make model` (protocol
+models), `make -C dv/tb full` (requirement-size runs) and `make -C dv/tb sweep` (line rate
+against home latency), all outside CI. `make gls`, also outside CI, runs `make gls-bridge` and
+`make gls-feed`. `make gls-feed` synthesizes the feed handler at full size, runs its harness's
+t_smoke on the netlist and checks that every valid, o_irq and APB output is known after reset
+from unknown values (19 minutes). `make gls-bridge` synthesizes the bridge at 16 trackers and 4
+chains with the full buffer, runs
 t_smoke on the netlist and checks in the simulator that every valid and ready,
 `o_hp_active`, `o_irq`, `o_pready` and `o_pslverr` is known in each cycle after reset from
 unknown values (both pass, 4.8 minutes from a fresh clone of the release's RTL).
@@ -219,11 +306,18 @@ exclusions and on a cover point never hit. The test plan, with each rule of the 
 mapped to its tests and cover points, is [doc/verification.rst](doc/verification.rst).
 Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt).
 
+`make coverage` then does the same for the feed handler under `build/coverage/feed/`, from its
+unit testbenches (`feed_*`) and the whole of `dv/feed/tb/tests.list`, against
+`rtl/feed/bnt_feed.f`, with the cover points of `dv/cover/bnt_feed_cov.sv`, and fails on either
+block's shortfall. The feed handler's test plan is
+[doc/feed/verification.rst](doc/feed/verification.rst).
+
 `make mutants-ci` applies every row of the mutant table ([dv/mutants/](dv/mutants/README.rst))
 to a copy of the RTL and runs the tests that must catch it, half of `nproc` rows at once. The
-harness rows share one build of the harness and recompile only the model files that their
-fault changes. In the release's CI run on 8 cores, all 30 rows took 3.3 minutes. An earlier
-run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
+table holds the bridge's 30 rows and the feed handler's 30 (ids 37 to 66). The harness rows
+share one build of the harness and recompile only the model files that their fault changes.
+In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the feed handler's
+30 rows, all run against its unit testbenches, took 13.1 minutes alone with `NPROC=2`.
 
 ## Measured results
 
@@ -237,14 +331,14 @@ run of the table pinned to two cores with `NPROC=2` took 9.6 minutes.
 | commit time under a hammering agent, L = 80 | specification's bound, 876 + 65 cycles | 301 cycles worst (263 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (367), 99.1% of branches (561 of 566) | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (368), 99.1% of branches (563 of 568) | `make coverage` |
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
-| setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | -140 ps (missed, see Known issues) | `make synth` |
-| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units (bnt_trk, bnt_ord and bnt_snp re-run after the commit-select change) | `make pnr` |
-| routed netlist of each unit against its RTL | equal | proved equal, all eight units (bnt_trk, bnt_ord and bnt_snp re-run after the commit-select change) | `make pnr` |
-| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (99,550 cells, after the commit-select change) | `make gls` |
+| setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | +220 ps, total negative slack 0 | `make synth` |
+| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units (bnt_ord, bnt_snp and bnt_buf re-run after the starved-commit change) | `make pnr-bridge` |
+| routed netlist of each unit against its RTL | equal | proved equal, all eight units (bnt_ord, bnt_snp and bnt_buf re-run after the starved-commit change) | `make pnr-bridge` |
+| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (99,449 cells, after the starved-commit change) | `make gls-bridge` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
 (`make -C dv/tb sweep`):
@@ -259,36 +353,35 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 248,345, of them 40,964 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,608 um2 |
-| worst setup slack | -140 ps (target 0, missed) |
-| total negative slack | -0.23 ns |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 240 ps to spare |
+| cells | 248,231, of them 40,860 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,568 um2 |
+| worst setup slack | +220 ps (target 0, met) |
+| total negative slack | 0 |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 239 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_buf | 883 | -140 | bnt_ord's starved commit (chain heads against the registered grant) through bnt_snp's decision and the snoop read request to the buffer's same-slot compare |
-| bnt_ord | 6,331 | 42 | bnt_trk's tracker state through a chain's commit to its next head |
-| bnt_axi_in | 9,447 | 168 | i_awid to the chain map |
-| bnt_rd | 3,033 | 226 | |
-| bnt_trk | 15,993 | 240 | |
-| bnt_req | 1,255 | 249 | request pick |
-| bnt_csr | 1,868 | 380 | i_paddr to a counter hold register |
-| bnt_snp | 2,154 | 756 | |
-| (inputs) | | 168 | i_awid to the chain map |
+| bnt_ord | 6,219 | 220 | bnt_trk's tracker state (committed) through a chain's commit to the head vector |
+| bnt_req | 1,254 | 245 | starved-busy state through the request pick to the grant index |
+| bnt_axi_in | 9,447 | 250 | read queue pointer to the read splitter's line address |
+| bnt_csr | 1,868 | 257 | i_paddr to a window base register |
+| bnt_buf | 892 | 307 | bnt_req's starved-busy state through the slot takes to the free vector |
+| bnt_rd | 3,033 | 372 | |
+| bnt_trk | 15,993 | 425 | |
+| bnt_snp | 2,154 | 1,335 | |
+| (inputs) | | 257 | i_paddr to a window base register |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
 keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
 any time it has to spare there for area, so the slack timed before placement moves by
 hundreds of picoseconds between edits of unrelated logic. The runs of the release gave, oldest
-first, -132, -2, -12, -290, -104, -33, -89 and -245 ps (the release run, whose worst paths ran
-from bnt_trk's tracker state through the commit select, from i_hp_rsp_tag through the starved
-grant, and from the free vector to the prefetched free index). The free tracker pick in two
-levels alone gave +44 ps. With the commit select starting at registers and the starved grant
-registered, the runs gave -272 ps (the cut-through's lookup of the written line into a chain's
-next head) and -117 ps (the cut-through compared against each chain's head), and -140 ps with
-the same RTL once the synthesis script kept a tenth of the period free, which is the run in the
-tables. The miss is in the known-issues list.
+first, -132, -2, -12, -290, -104, -33, -89 and -245 ps. With the commit select starting at
+registers, the runs gave -272, -117 and -140 ps, the last with the synthesis script keeping a
+tenth of the period free; every failing endpoint then lay in bnt_buf's same-slot compare, at
+the end of bnt_ord's starved commit through bnt_snp's decision and its buffer read request.
+With the starved commit registered at the grant and the buffer's forwarding compared in the
+data cycle, one run gave +220 ps (total 0), the run in the tables, and no path is within 100 ps
+of the period.
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
@@ -326,9 +419,9 @@ detailed routing and extraction, `make pnr`:
 | bnt_axi_in | 34,116 | 6,028 | 59.3% | 297.3 | 73.1 | 635.5 | 24.4 | 0 | 0 |
 | bnt_trk | 9,815 | 1,674 | 56.6% | 464.4 | 79.9 | 714.1 | 24.1 | 0 | 0 |
 | bnt_req | 3,479 | 912 | 87.6% | 261.8 | 0.0 | 622.0 | 0.0 | 0 | 0 |
-| bnt_ord | 15,966 | 3,636 | 71.9% | 248.2 | 74.1 | 603.8 | 19.9 | 0 | 0 |
+| bnt_ord | 18,026 | 3,737 | 68.6% | 297.7 | 67.9 | 627.5 | 16.4 | 0 | 0 |
 | bnt_snp | 7,854 | 1,535 | 61.1% | 436.8 | 0.0 | 699.5 | 0.0 | 0 | 0 |
-| bnt_buf | 7,099 | 4,621 (2,528 of macros) | 61.4% | 490.3 | 92.7 | 768.1 | 16.8 | 0 | 0 |
+| bnt_buf | 7,129 | 4,683 (2,528 of macros) | 62.2% | 535.9 | 92.5 | 745.6 | 25.8 | 0 | 0 |
 | bnt_rd | 11,793 | 2,216 | 58.7% | 271.4 | 43.2 | 622.4 | 17.8 | 0 | 0 |
 | bnt_csr | 8,170 | 1,271 | 52.4% | 748.1 | 74.7 | 1,224.7 | 26.5 | 0 | 0 |
 
@@ -338,9 +431,11 @@ hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 are 0. Utilisation is the cell area over the core area, fill excluded. The routed netlist
 of each unit was proved equal to its RTL at the size laid out by the equivalence checker, in
 `make pnr`, which took 9.1 minutes with 7 cores (`PNR_CORES=7`), run from a fresh clone of
-the release's RTL with an empty HOME. The rows of bnt_trk, bnt_ord and bnt_snp are from
+the release's RTL with an empty HOME. The row of bnt_trk is from
 `make pnr PNR_UNITS="bnt_trk bnt_ord bnt_snp" PNR_CORES=4` after the commit-select change
-(268 s); the other five units are unchanged since the release run.
+(268 s), and the rows of bnt_ord, bnt_snp and bnt_buf from
+`make pnr PNR_UNITS="bnt_ord bnt_snp bnt_buf" PNR_CORES=3` after the starved-commit change
+(653 s, bnt_snp unchanged); the other four units are unchanged since the release run.
 
 ## Known issues
 
@@ -351,7 +446,6 @@ target or a limit of the checks, not a failing test.
 
 | entry | what is missed, and why |
 | --- | --- |
-| timing before placement | `make synth` misses 425 MHz by 140 ps (total -0.23 ns), on paths from bnt_ord's starved commit, formed from the chain heads against the registered grant, through bnt_snp's decision and its buffer read request to bnt_buf's same-slot compare. Forming at the grant whether it names a starved head, so that the starved commit leaves bnt_ord from a register, would take this path off; the redesign stopped after two attempts without it. The other units have 42 ps or more. |
 | layout scope | `make pnr` lays out each unit alone at NTRK=16 and NCHAIN=4, so paths between units, the selections across all 128 trackers and the top level's own logic are timed only by `make synth`. |
 | formal scope | The proofs check the properties in `formal/` at NTRK=4 and NCHAIN=2. The RTL's own assertions run only in simulation, because the formal front end does not take them, and bnt_ord's write-data fields are not checked. |
 | gate-level scope | `make gls` runs t_smoke on the synthesized netlist at NTRK=16 and NCHAIN=4, not on a routed one, and checks from unknown values only the control outputs over 200 idle cycles. |
