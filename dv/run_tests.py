@@ -113,7 +113,8 @@ def second_unit(name, args):
 
 # reference models and register headers of each block
 MODELS = {"refmodel": Path("dv/refmodel"), "feed_refmodel": Path("dv/feed/refmodel")}
-HEADERS = {"regs_header": Path("sw/bnt_iocb_regs.h"), "feed_regs_header": Path("sw/bnt_feed_regs.h")}
+HEADERS = {"regs_header": Path("sw/bnt_iocb_regs.h"), "feed_regs_header": Path("sw/bnt_feed_regs.h"),
+           "gate_regs_header": Path("sw/bnt_gate_regs.h")}
 # top-level harnesses, each with its own build folder and result prefix
 BENCHES = {"tb": Path("dv/tb"), "feed": Path("dv/feed/tb")}
 
@@ -198,7 +199,7 @@ def main():
                                      "with 'N passed, M failed'.")
     parser.add_argument("--only", action="append", default=[],
                         help="groups to run: unit/NAME, refmodel, feed_refmodel, regs_header, "
-                        "feed_regs_header, tb, feed (globs)")
+                        "feed_regs_header, gate_regs_header, tb, feed (globs)")
     parser.add_argument("--build", type=Path, default=Path("build"))
     parser.add_argument("--known", type=Path, default=Path("dv/known_issues.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())

@@ -260,11 +260,12 @@ limits (SYM_ADD, SYM_DEL, LIMIT_WRITE). Those commands write the key and limit m
 decision, and the pause lets every later event read the macros after that write. Other
 commands and every order and response take one slot.
 
-A response or command waits behind events with older stamps only. The data buffer holds at
-most 16 undecided orders, a command pauses the merge for at most 6 cycles, and responses come
-at most two events every 4 cycles, so at the input contract an event waits at most about 50
-cycles plus 6 for every replay ahead of it. Replays need orders, of which at most 16 are ahead,
-so every wait stays well under the 512 cycles that the stamp width allows.
+A response or command waits behind events with older stamps only. At most 16 undecided orders
+hold the data buffer, a command takes at most 6 slots, and responses bring at most two events
+every 4 cycles. With at most one command every 32 cycles, a wait W is then at most
+16 + 6W / 32 + W / 2, so W stays below 52 cycles and the response queue below 13 frames. Each
+replay ahead adds 6 cycles. Replays need orders, of which at most 16 are ahead, so every wait
+stays well under the 512 cycles that the stamp width allows.
 
 Rate ticks take no slot. bnt_gate_csr makes a tick every RATE_PERIOD cycles and queues its
 stamp (TICK_DEPTH entries, ticks at least 64 cycles apart). The decision stage applies a waiting

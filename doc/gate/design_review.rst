@@ -1,0 +1,188 @@
+=================================
+Benitoite risk gate design review
+=================================
+
+The risk gate's architecture was checked against the requirements by working concrete cases
+through it (events that meet on one symbol, slot or session, full queues and buffers, stalled
+outputs, resets with orders open at the exchange) and by recomputing its budgets. Rows GR1 to
+GR5 were found before the specification was written. Rows GR6 to GR13 were found while the
+interface and architecture were specified, by working the same kind of cases through the
+pipeline stage by stage. Every fix is part of the Benitoite risk gate interface and
+architecture.
+
+The gate has no RTL yet. The covering tests named here are to be written with the
+verification work, and none of them exists yet, so the last column says what is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 9 31 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - GR1
+     - Credit limit 2,000. Enter O1 buy 100 at 10 (room 1,000), Replace O1 by O2 100 at 10
+       (room 0), Executed O1 30 at stamp t, Order Replaced (O1, O2) at t + 4. The Replaced
+       event read O1's open quantity 100 for the multiplier before the write of 70 landed, so
+       it releases 1,000 instead of 700. Another 100 at 10 passes and the exchange's exposure
+       reaches 2,300. The same cause lets a Replace one or two cycles behind its original's
+       Enter read the slot's previous symbol and write its room into the new one.
+     - serious
+     - Each order entry keeps its reserved notional as a full value, so every release is a
+       select of a forwarded value or a message quantity times the order's fixed price. The
+       symbol index and side from the order table reach the read of the limits and symbol
+       state (completed by GR6).
+     - t_gr1_replaced_after_fill, t_gr1_replace_behind_enter
+   * - GR2
+     - An Enter of session 0 is taken at cycle c - 1 and the APB write that kills session 0
+       completes at c. In stamp order the Enter is decided first and passes, and with tx
+       stalled it can leave at any later time, against a target that said nothing of the
+       session is forwarded after the write.
+     - serious
+     - The kill target is stated by stamp. No Enter or Replace stamped at or after the kill is
+       forwarded, and frames decided before it may still leave, at most the 16 buffered
+       beats.
+     - t_gr2_kill_stamp, t_kill
+   * - GR3
+     - Maximum long 1,000 and O1 buy 800 open at the exchange. The gate is reset, software
+       reloads limits, position 0 and credit and enables the session. Enter buy 1,000 passes
+       and both fill to a position of 1,800. O1's fills return unmatched and never reach the
+       position.
+     - serious
+     - The ORDER_LOAD command loads an open order (slot, symbol, side, price, open quantity)
+       with its reservation. The interface requires software to load every order still open
+       at the exchange, or have it cancelled there, before it enables a session.
+     - t_gr3_restore, t_reset_traffic
+   * - GR4
+     - A response every 4 cycles with a fifth of them Order Replaced is 0.30 events a cycle,
+       leaving exactly 0.70 decisions for orders, so a target of 0.7 orders a cycle is the
+       ceiling and any finite run misses it.
+     - serious
+     - The target is at least 0.65 orders a cycle. Order Replaced stays two events.
+     - t_throughput_rsp
+   * - GR5
+     - With i_rej_tready low and the reject queue full, Enter X (buy 500, stamp 100, long room
+       400) waits, Canceled O1 200 (stamp 104) is decided and raises the room to 600, and X
+       then passes. The reference model in stamp order rejects X. Holding responses instead
+       would overflow the response queue during a 10,000-cycle stall. i_kill sampled at
+       decision time has the same problem.
+     - serious
+     - The pipeline never waits for output room. A 16-entry decision queue cannot overflow,
+       because every decided frame still holds buffer beats, and output stalls hold orders
+       back through o_ord_tready alone. The kill inputs are taken for each order's stamp.
+     - t_gr5_rej_stall, t_backpressure
+   * - GR6
+     - Enter O1 buy 100 of symbol A into slot 1, whose previous order was on symbol B, and
+       Replace O1 by O2 picked in the next cycle. The Replace reads the limits and symbol
+       state at R3 while the Enter is still in R4, so no decision exists yet to forward, and
+       it reads slot 1's old symbol B. It is checked against B's limits and reserves in B's
+       long room, while O2's entry and every later release name A, so A's room is released
+       by 100 that it never reserved.
+     - serious
+     - R3 takes the symbol index and price from an Enter, Replace or ORDER_LOAD in flight that
+       creates the slot with the same UserRefNum, as if it passes. When the guess proves wrong
+       at D (that creator was rejected and an older order with the UserRefNum is valid), the
+       event and everything behind it are picked again from a replay buffer, so outcomes stay
+       those of stamp order.
+     - t_gr6_replace_behind_enter, t_gr6_replay, the pipeline model
+   * - GR7
+     - Limit writes are configuration events, and the limits are read at R3. A write of
+       MAX_QTY from 1,000 down to 100 decided at cycle d, and an Enter of 500 stamped one cycle
+       after it, which read the old word at R3 in cycle d - 2, pass QTY. A lowered MAX_LONG
+       that does not also move the long room lets a buy up to the old limit pass.
+     - serious
+     - SYM_ADD, SYM_DEL and LIMIT_WRITE write the macros at their decision and the merge then
+       picks nothing for 5 cycles, so every later event reads the new word. A limit write
+       reads the old word at R3 and moves the long and short rooms by the change.
+     - t_gr7_limit_write, t_limit_meet
+   * - GR8
+     - A host sends a malformed frame of 20 beats. The data buffer fills at beat 16,
+       o_ord_tready falls, the frame's tlast can never be taken, and no decision frees a
+       beat, so the order path deadlocks.
+     - serious
+     - Only a frame's first two beats are stored. Later beats are taken and dropped, and the
+       frame is rejected as FORMAT at its tlast.
+     - t_gr8_long_frame, t_errors
+   * - GR9
+     - The symbol keys are two one-port macros with no write mask, four ways to a word.
+       Software adds AAPL in way 0 of a set and then another symbol of that set in way 1. A
+       write of the new way clears way 0's key, and every Enter of AAPL fails UNKNOWN.
+     - minor
+     - SYM_ADD reads the set at R1 and writes the merged word at D.
+     - t_gr9_same_set
+   * - GR10
+     - The rate buckets are refilled by time. With the bucket at 0 and a refill at cycle
+       1,000, an Enter stamped 998 that waits behind a backlog is decided at 1,005 after the
+       refill and passes, while the reference model, in stamp order, rejects it as RATE.
+     - minor
+     - Rate ticks are stamped and applied before every event with a later or equal stamp.
+     - t_gr10_rate_tick
+   * - GR11
+     - O1 is replaced by O2 and then fully executed, which frees slot 1. The host enters
+       O129 in slot 1 and replaces it by O3, which marks slot 1. The exchange then rejects O2,
+       and a rule that clears the mark of O2's original slot clears O129's, so a second
+       Replace of O129 passes while O3 is pending.
+     - minor
+     - Each slot keeps the slot that replaces it, and a Rejected clears the original's mark
+       only when that slot is its own.
+     - t_gr11_reused_original, the lifecycle model
+   * - GR12
+     - An order is accepted with order state 'D' (accepted and cancelled at once) and the
+       exchange sends nothing more for it. Its reservation is never released, and over a
+       trading day such orders use up the credit room.
+     - minor
+     - A dead Order Accepted or Order Replaced is taken as a quantity of 0, which frees the
+       slot.
+     - t_gr12_dead_accept
+   * - GR13
+     - Responses arrive at the tap's contract, all Order Replaced, 0.5 events a cycle, while
+       software writes configuration registers back to back, one event every 2 cycles. With
+       orders waiting too, demand is above one decision a cycle, the response queue grows
+       without bound, and responses are lost although the tap meets its contract.
+     - minor
+     - Commands run one at a time behind BUSY. The interface states that nothing is lost
+       with at most one command every 32 cycles, and a loss leaves the reservation in place.
+     - t_gr13_rsp_commands
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Budget
+     - Figure
+     - Arithmetic
+   * - latency
+     - 11 of 12 cycles
+     - last beat at t, event at t + 1, queue t + 2, pick t + 3, R1 to R5 t + 4 to t + 8,
+       decision t + 9, output register t + 10, first beat or record presented t + 11. The
+       plan's estimate of about 10 left out the output register.
+   * - data buffer at full rate
+     - 12 of 16 beats
+     - a one-beat order holds its beat from t to t + 11, so at one order a cycle 12 beats are
+       held
+   * - orders with responses
+     - 0.70 ceiling, target 0.65
+     - responses every 4 cycles, a fifth Order Replaced: (0.8 x 1 + 0.2 x 2) / 4 = 0.30
+       slots a cycle
+   * - decision loop
+     - 2.1 of 2.353 ns
+     - the release path: 0.1 clock to output, 0.2 forward select, 1.4 64-bit add, 0.3 selects,
+       0.1 setup. The room and credit compares are 2.0 ns.
+   * - response wait
+     - under 52 cycles
+     - W <= 16 + 6W / 32 + W / 2 with at most one command every 32 cycles, so the response
+       queue stays below 13 of its 32 frames
+   * - stamp width
+     - 10 bits
+     - with 16 replays of 6 cycles ahead, W <= 112 + 0.6875 W gives W < 359, under the 512
+       that modulo-1024 compares allow
+   * - room width
+     - 40 bits
+     - limits are 32 bits and a passed order never takes a room below 0, so rooms need little
+       more than 33 bits. The rest covers loads and position writes, and the wrap modulo 2^40
+       is stated, so the reference model matches in any case.
