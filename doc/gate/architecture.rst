@@ -303,8 +303,9 @@ stamp t for an event picked as soon as it is eligible.
        that matches gives the symbol index set x 8 + way. Order table data arrives.
    * - R3
      - t + 6
-     - Choose the symbol index and price (Speculation). Read the limits (fakeram7_256x256) and
-       the symbol state (bnt_rf_1r1w) at the symbol index. Multiplier stage 1.
+     - Choose the symbol index, side and price (Speculation). Read the limits
+       (fakeram7_256x256) and the symbol state (bnt_rf_1r1w) at the symbol index. Multiplier
+       stage 1.
    * - R4
      - t + 7
      - Limits and symbol state data arrive. HALTED, SIDE, QTY and PRICE are formed, and the
@@ -381,9 +382,9 @@ Forwarding
 Speculation
 -----------
 
-A Replace or a response needs at R3 the symbol index and price of the order it names, before
-the up to three events ahead of it in R4, R5 and D have been decided. R3 takes them from the
-newest of these sources:
+A Replace or a response needs at R3 the symbol index, side and price of the order it names,
+before the up to three events ahead of it in R4, R5 and D have been decided. The three never
+change while an order is valid. R3 takes them from the newest of these sources:
 
 #. an event in R4, R5 or D that would create the same slot if it passes (an Enter or a Replace
    with that slot as its new slot, or an ORDER_LOAD) and whose UserRefNum equals the one the
@@ -398,8 +399,8 @@ same UserRefNum is valid in the slot, which needs a repeated UserRefNum from the
 Replay
 ------
 
-At D an event that matches a valid order whose symbol index or price differs from what R3 used
-is not decided. In that cycle nothing is written or pushed for it, and it and every event in R1
+At D an event that matches a valid order whose symbol index, side or price differs from what
+R3 used is not decided. In that cycle nothing is written or pushed for it, and it and every event in R1
 to R5 are dropped from the pipeline. A replay buffer holds every picked event until its
 decision, six at most, and the merge sends the dropped events again in their order, from the
 next cycle, before any new event. When the event comes back to R3, every event with an older

@@ -81,8 +81,8 @@ verification work, and none of them exists yet, so the last column says what is 
        long room, while O2's entry and every later release name A, so A's room is released
        by 100 that it never reserved.
      - serious
-     - R3 takes the symbol index and price from an Enter, Replace or ORDER_LOAD in flight that
-       creates the slot with the same UserRefNum, as if it passes. When the guess proves wrong
+     - R3 takes the symbol index, side and price from an Enter, Replace or ORDER_LOAD in
+       flight that creates the slot with the same UserRefNum, as if it passes. When the guess proves wrong
        at D (that creator was rejected and an older order with the UserRefNum is valid), the
        event and everything behind it are picked again from a replay buffer, so outcomes stay
        those of stamp order.

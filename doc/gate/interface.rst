@@ -295,10 +295,30 @@ A Cancel changes no state in the gate. The reservation is released by the exchan
 Canceled. The gate supports no market orders, because a market order's price is not in the
 range that the PRICE check allows.
 
-Control packets from the host are forwarded unchecked when well formed: Login Request 'L' with
-F = 49, Logout Request 'O' and Client Heartbeat 'R' with F = 3, and Debug '+' with any F of 3
-or more. They change no state and pass whether their session is enabled or killed, so a
-session can log in before it is enabled.
+Control packets from the host are forwarded unchecked when well formed. They change no state
+and pass whether their session is enabled or killed, so a session can log in before it is
+enabled.
+
+.. list-table:: Control packets from the host
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Packet
+     - F
+     - Bytes after the header
+   * - Login Request 'L'
+     - 49
+     - 3 to 8 username, 9 to 18 password, 19 to 28 requested session, 29 to 48 requested
+       sequence number. Not checked.
+   * - Logout Request 'O'
+     - 3
+     - none
+   * - Client Heartbeat 'R'
+     - 3
+     - none
+   * - Debug '+'
+     - 3 or more
+     - text, not checked
 
 Responses
 ---------
@@ -651,7 +671,8 @@ While RATE_PERIOD is not 0, every session has a bucket of up to 65,535 tokens. A
 or Replace takes one token, and an order that finds the bucket empty is rejected as RATE. A
 tick adds the session's RATE_REFILL to its bucket, which saturates at RATE_DEPTH. A tick is
 applied before every event whose stamp is at or after its own. RATE_PERIOD values of 1 to 63
-act as 64. A RATE_WRITE command sets the session's refill and depth and fills its bucket to the
+act as 64. Every write of RATE_PERIOD restarts the ticks from its completion cycle. A
+RATE_WRITE command sets the session's refill and depth and fills its bucket to the
 new depth. With RATE_PERIOD at 0 there are no ticks, the RATE check is off and the buckets do
 not change.
 
@@ -664,9 +685,9 @@ decisions. A rejected frame's beats are dropped when its record is taken, so a s
 stream holds back the frames decided after it, and a stalled tx stream holds back the records.
 Either stall fills the data buffer of 16 beats and then holds the order stream through
 o_ord_tready. Each order frame holds one buffer beat for each of its first two beats, from the
-beat's transfer until the beat leaves or the frame's record is taken. o_ord_tready is low in a
-cycle only when all 16 beats were held at the end of the previous cycle. Responses and commands
-are decided through any output stall.
+beat's transfer until the beat leaves or the frame's record is taken. Outside reset,
+o_ord_tready is high in every cycle except those that follow a cycle at whose end all 16 beats
+were held. Responses and commands are decided through any output stall.
 
 .. list-table:: Reject record, o_rej_tdata
    :header-rows: 1
