@@ -477,8 +477,8 @@ sees i_kill as the pin was sampled at the rising edge that starts its stamp cycl
 the synchronizer, a change that meets that edge only marginally can be taken one edge later in
 silicon. The testbench samples the pin exactly.
 
-Every event reaches the decision a fixed number of cycles after its stamp and is picked only
-when nothing with an earlier stamp can still come.
+Every event can be picked a fixed number of cycles after its stamp, the same for every port,
+and is picked only when nothing with an earlier stamp can still come.
 
 .. list-table:: Fixed delays to the merge
    :header-rows: 1
