@@ -270,8 +270,8 @@ stays well under the 512 cycles that the stamp width allows.
 Rate ticks take no slot. bnt_gate_csr makes a tick every RATE_PERIOD cycles and queues its
 stamp (TICK_DEPTH entries, ticks at least 64 cycles apart). The decision stage applies a waiting
 tick before it decides the first event whose stamp is at or after the tick's, or by itself in a
-cycle c in which D holds no event, the tick's stamp is at most c - 3, and no event in R1 to R5
-or at the head of a queue has an earlier stamp. An event can find two
+cycle c in which D holds no event, the tick's stamp is at most c - 3, and no event in R1 to
+R5, in the replay buffer or at the head of a queue has an earlier stamp. An event can find two
 ticks due when it waited behind a backlog, so D adds refill x 1 or refill x 2, both formed in R5,
 and saturates at the depth.
 

@@ -82,7 +82,7 @@ Ports
    * - o_tx_tvalid, o_tx_tdata[511:0], o_tx_tkeep[63:0], o_tx_tlast, o_tx_tid[1:0]
      - out
      -
-     - forwarded frames, beat for beat as they were taken
+     - forwarded frames, data, keep and last as they were taken, tid of the first beat
    * - i_tx_tready
      - in
      - 1
@@ -127,9 +127,10 @@ Input contracts
 ---------------
 
 Order stream. A frame is one or two beats, and every beat but the last has all 64 tkeep bits
-set. The last has tkeep contiguous from bit 0 and not zero. i_ord_tid is that of the frame's
-first beat throughout the frame. A frame that breaks these rules is rejected as FORMAT, and
-beats past a frame's second are taken and dropped. The stream can be held off only by
+set. The last has tkeep contiguous from bit 0 and not zero. A frame that breaks these rules is
+rejected as FORMAT, and beats past a frame's second are taken and dropped. The frame's session
+is the tid of its first beat. The tid of later beats is ignored, and a forwarded frame carries
+the first beat's tid on every beat. The stream can be held off only by
 o_ord_tready.
 
 Response tap. Frames follow the same tkeep rules and can have any number of beats, with idle
@@ -716,8 +717,8 @@ were held. Responses and commands are decided through any output stall.
      - 0
    * - [63:32]
      - UserRefNum
-     - frame bytes 4 to 7 for an Enter or Cancel, bytes 8 to 11 for a Replace, and 0 for
-       any other frame
+     - frame bytes 4 to 7 when bytes 2 and 3 are 'U' and 'O' or 'U' and 'X', bytes 8 to 11
+       when they are 'U' and 'U', and 0 for any other frame, well formed or not
 
 Fields past the end of a short frame read as 0.
 
