@@ -58,7 +58,7 @@
 #define BNT_GATE_RATE_PERIOD                0x018u
 #define BNT_GATE_RATE_PERIOD_RESET          0x00000000u
 #define BNT_GATE_RATE_PERIOD_MASK           0x0000FFFFu
-#define BNT_GATE_RATE_PERIOD_MIN            64u
+#define BNT_GATE_RATE_PERIOD_MIN            128u
 
 /* commands, data first, then CMD */
 #define BNT_GATE_CMD                        0x020u

@@ -264,16 +264,16 @@ A response or command waits behind events with older stamps only. At most 16 und
 hold the data buffer, a command takes at most 6 slots, and responses bring at most two events
 every 4 cycles. With at most one command every 32 cycles, a wait W is then at most
 16 + 6W / 32 + W / 2, so W stays below 52 cycles and the response queue below 13 frames. Each
-replay ahead adds 6 cycles. Replays need orders, of which at most 16 are ahead, so every wait
-stays well under the 512 cycles that the stamp width allows.
+replay ahead adds 6 cycles. Each replay needs a rejected order ahead, of which there are at
+most 16, so every wait stays below 359 cycles, under the 512 that the stamp width allows.
 
 Rate ticks take no slot. bnt_gate_csr makes a tick every RATE_PERIOD cycles and queues its
-stamp (TICK_DEPTH entries, ticks at least 64 cycles apart). The decision stage applies a waiting
+stamp (TICK_DEPTH entries, ticks at least 128 cycles apart). The decision stage applies a waiting
 tick before it decides the first event whose stamp is at or after the tick's, or by itself in a
 cycle c in which D holds no event, the tick's stamp is at most c - 3, and no event in R1 to
-R5, in the replay buffer or at the head of a queue has an earlier stamp. An event can find two
-ticks due when it waited behind a backlog, so D adds refill x 1 or refill x 2, both formed in R5,
-and saturates at the depth.
+R5, in the replay buffer or at the head of a queue has an earlier stamp. An event that waited
+behind a backlog can find up to three ticks due, because it waited less than 359 cycles, so D
+adds refill x 1, x 2 or x 3, all formed in R5, and saturates at the depth.
 
 Pipeline
 ========

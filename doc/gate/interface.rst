@@ -671,11 +671,10 @@ Rate limit
 While RATE_PERIOD is not 0, every session has a bucket of up to 65,535 tokens. A passed Enter
 or Replace takes one token, and an order that finds the bucket empty is rejected as RATE. A
 tick adds the session's RATE_REFILL to its bucket, which saturates at RATE_DEPTH. A tick is
-applied before every event whose stamp is at or after its own. RATE_PERIOD values of 1 to 63
-act as 64. Every write of RATE_PERIOD restarts the ticks from its completion cycle. A
-RATE_WRITE command sets the session's refill and depth and fills its bucket to the
-new depth. With RATE_PERIOD at 0 there are no ticks, the RATE check is off and the buckets do
-not change.
+applied before every event whose stamp is at or after its own. RATE_PERIOD values of 1 to 127
+act as 128. Every write of RATE_PERIOD restarts the ticks from its completion cycle. A
+RATE_WRITE command sets the session's refill and depth and fills its bucket to the new depth.
+With RATE_PERIOD at 0 there are no ticks, the RATE check is off and the buckets do not change.
 
 Outputs
 =======
