@@ -254,6 +254,12 @@ the merge picks, among the three heads that are eligible, the one with the small
 on equal stamps a response before a command before an order. The pick is registered, and the
 event enters R1 in the next cycle.
 
+SES_CTRL, CTRL.KILL, RATE_PERIOD's on or off and i_kill make no events. bnt_gate_in takes them
+in cycle t + 1 of an order stamped t into the order's event, from registers that hold every
+APB write completed by cycle t and from the synchronizer's output, which in cycle t + 1 shows
+the pin as sampled at the start of cycle t. That gives the outcome of a configuration event
+for each write or edge, ordered before the orders of its cycle, and it takes no slot.
+
 The merge picks nothing in a cycle in which the replay buffer has events to send again (see
 Replay), and nothing in the 5 cycles after it picks a command that writes the symbol keys or
 limits (SYM_ADD, SYM_DEL, LIMIT_WRITE). Those commands write the key and limit macros at their
@@ -400,8 +406,8 @@ Replay
 ------
 
 At D an event that matches a valid order whose symbol index, side or price differs from what
-R3 used is not decided. In that cycle nothing is written or pushed for it, and it and every event in R1
-to R5 are dropped from the pipeline. A replay buffer holds every picked event until its
+R3 used is not decided. In that cycle nothing is written or pushed for it, and it and every
+event in R1 to R5 are dropped from the pipeline. A replay buffer holds every picked event until its
 decision, six at most, and the merge sends the dropped events again in their order, from the
 next cycle, before any new event. When the event comes back to R3, every event with an older
 stamp has been decided, so its R3 sources are exact and it is decided. A replay costs 6 slots
