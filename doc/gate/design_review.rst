@@ -5,7 +5,7 @@ Benitoite risk gate design review
 The risk gate's architecture was checked against the requirements by working concrete cases
 through it (events that meet on one symbol, slot or session, full queues and buffers, stalled
 outputs, resets with orders open at the exchange) and by recomputing its budgets. Rows GR1 to
-GR5 were found before the specification was written. Rows GR6 to GR13 were found while the
+GR5 were found before the specification was written. Rows GR6 to GR15 were found while the
 interface and architecture were specified, by working the same kind of cases through the
 pipeline stage by stage. Every fix is part of the Benitoite risk gate interface and
 architecture.
@@ -145,6 +145,22 @@ verification work, and none of them exists yet, so the last column says what is 
      - Commands run one at a time behind BUSY. The interface states that nothing is lost
        with at most one command every 32 cycles, and a loss leaves the reservation in place.
      - t_gr13_rsp_commands
+   * - GR14
+     - A response frame of three beats has idle cycles between its beats, first beat at cycle
+       100 and last at 110. Stamped at its arrival (the first beat), it cannot be formed
+       before its last beat and reaches the merge at 113, while an order stamped 105 has
+       already been decided, although the response's stamp puts it first.
+     - minor
+     - A response is stamped with the cycle of its last beat, as an order is.
+     - t_gr14_rsp_gaps
+   * - GR15
+     - Reset is asserted after the first beat of a forwarded two-beat frame has left on o_tx
+       and before its second. The transmit engine holds half a frame, and if it takes the
+       next frame after reset as the rest, the exchange receives a corrupt message.
+     - minor
+     - The interface states that a frame cut by reset is not completed, and that the
+       receiver of o_tx is reset with the gate or discards its partial frame.
+     - t_reset_traffic
 
 Budgets
 =======

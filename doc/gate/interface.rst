@@ -1062,7 +1062,8 @@ Reset
 Reset clears every register and counter, disables every session, makes every symbol index and
 every slot invalid, and empties the data buffer, the queues and the pending command. Frames
 that were buffered or decided are neither forwarded nor recorded, and a response frame in
-progress is lost.
+progress is lost. A frame whose first beat has left on o_tx is not completed, so the receiver
+of o_tx must be reset with the gate or discard a partial frame.
 
 .. list-table:: Port state in reset and in the first cycle after reset
    :header-rows: 1
