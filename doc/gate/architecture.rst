@@ -363,6 +363,13 @@ and the sums with the forwarded reserved values.
 Forwarding
 ----------
 
+A decision at D in cycle c presents its writes of the order table and symbol state in cycle c,
+and its register writes take effect at the end of cycle c. A read presented to bnt_rf_1r1w in
+cycle c returns in cycle c + 1 the data with every write presented in cycle c or earlier,
+because the wrapper forwards a write to the read address of the same cycle. An event whose R1
+is in cycle c therefore misses only the decisions of cycles c + 1 to c + 4, and one whose R3 is
+in cycle c misses those of c + 1 and c + 2.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 22 56

@@ -134,7 +134,9 @@ the first beat's tid on every beat. The stream can be held off only by
 o_ord_tready.
 
 Response tap. Frames follow the same tkeep rules and can have any number of beats, with idle
-cycles between beats. The first beats of two frames are at least 4 cycles apart. The gate
+cycles between beats. The first beats of two frames are at least 4 cycles apart. The
+responses of a session come in the order in which the exchange sent them, as its TCP stream
+delivers them. The gate
 keeps up with any traffic that meets this contract while commands come at most one every 32
 cycles and the host repeats no UserRefNum of an open order. Beyond that a frame that finds the
 response queue full is lost and counted (see Errors and outcomes).
@@ -538,7 +540,7 @@ original order.
      - UNKNOWN
      - Enter: no valid symbol has the message's 8 bytes. Replace: the original's slot is not
        valid, holds another UserRefNum, is marked as being replaced, or its symbol is no
-       longer valid.
+       longer valid. An original may be pending or open.
    * - 7
      - HALTED
      - the symbol's HALTED flag is set
@@ -590,7 +592,9 @@ any interleaving of fills, cancels and replacements.
 
 A response names an order by its session (tid) and UserRefNum, and matches when that slot is
 valid and holds the same full UserRefNum. Responses are applied whatever the session's enable
-and kill settings, and in the order's pending and open states alike. The quantity of a response
+and kill settings, and in the order's pending and open states alike. Matching asks for no state,
+so that a response lost beyond the input contract (an Order Accepted, say) does not make the
+order's later responses unmatched and leave its reservation in place for good. The quantity of a response
 is applied up to the order's reserved quantity q. A response with a larger quantity is applied
 as q and counted as EXCESS.
 
