@@ -242,6 +242,28 @@ Signals between units
      - cnt_ev, cnt_ses, irq_ev
      - Counter pulses with their session, and interrupt causes.
 
+Input units
+===========
+
+bnt_gate_in and bnt_gate_rsp start in discard after reset and leave it after the first beat
+with tlast. From then on the beat after a tlast starts a frame. Every field that a check or an
+event needs lies in the frame's first 64 bytes, so both units parse the first beat into
+registers as it is taken, and only the frame length, the tkeep rules and the beat count wait
+for tlast. Both count the beats and the tkeep bits of the last beat to form F, and compare it
+with the packet length and the message's length at tlast.
+
+bnt_gate_in computes the symbol's set from the first beat with an XOR tree of three levels. It
+writes the first two beats of every frame into the data buffer and counts the others without
+storing them. In the cycle after tlast it forms the order event with the flags of SES_CTRL,
+CTRL.KILL and RATE_PERIOD from bnt_gate_csr and the synchronizer's output, and pushes it into
+the order queue. The order queue has ORD_DEPTH entries and the data buffer holds at most 16
+undecided frames, so the queue is never full when a frame ends.
+
+bnt_gate_rsp pushes one entry for each frame of the five response types at tlast. A frame that
+finds the response queue full is dropped whole, an Order Replaced included, and RSP_LOST is
+pulsed. Counters of the frame's type and RSP_FORMAT and RSP_OTHER are pulsed by bnt_gate_rsp.
+RSP_UNMATCHED and RSP_EXCESS come from the decision stage.
+
 Merge
 =====
 
