@@ -544,6 +544,22 @@ passed frames of one beat and rejects can leave at one a cycle. A decision is pu
 decided order and every decided order holds at least one beat, so the decision queue holds at
 most 16 entries and is never full.
 
+Register unit
+=============
+
+bnt_gate_csr is the APB slave with no wait states. It holds CTRL, RATE_PERIOD, SES_CTRL and the
+interrupt status and enable, and gives bnt_gate_in their registered values. A write of CMD while
+BUSY is clear copies CMD and CMD_DATA into the command event, sets BUSY and offers the event to
+the merge until it is picked. cmd_done clears BUSY, writes RESULT and VALID and, for a read, the
+returned words into CMD_DATA. The rate timer counts RATE_PERIOD cycles, or 128 for smaller
+non-zero values, from the last write of RATE_PERIOD and queues a tick stamp each time it
+expires.
+
+The 122 counters of 64 bits (29 for each session and 6 global) are registers. Their pulses
+come with a session and are registered once before they are counted, so a counter shows an
+event two cycles after it. The interrupt status bits are set from the same pulses, from
+cmd_done and from the rising edge of the synchronized i_kill.
+
 Latency
 =======
 
