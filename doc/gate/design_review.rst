@@ -176,7 +176,7 @@ Budgets
      - 11 of 12 cycles
      - last beat at t, event at t + 1, queue t + 2, pick t + 3, R1 to R5 t + 4 to t + 8,
        decision t + 9, output register t + 10, first beat or record presented t + 11. The
-       plan's estimate of about 10 left out the output register.
+       earlier estimate of about 10 left out the output register.
    * - data buffer at full rate
      - 12 of 16 beats
      - a one-beat order holds its beat from t to t + 11, so at one order a cycle 12 beats are
