@@ -292,16 +292,17 @@ A response or command waits behind events with older stamps only. At most 16 und
 hold the data buffer, a command takes at most 6 slots, and responses bring at most two events
 every 4 cycles. With at most one command every 32 cycles, a wait W is then at most
 16 + 6W / 32 + W / 2, so W stays below 52 cycles and the response queue below 13 frames. Each
-replay ahead adds 6 cycles. Each replay needs a rejected order ahead, of which there are at
-most 16, so every wait stays below 359 cycles, under the 512 that the stamp width allows.
+replay ahead adds 7 cycles. Each replay needs a rejected order ahead, of which there are at
+most 16, so every wait stays below 410 cycles, under the 512 that the stamp width allows.
 
 Rate ticks take no slot. bnt_gate_csr makes a tick every RATE_PERIOD cycles and queues its
 stamp (TICK_DEPTH entries, ticks at least 128 cycles apart). The decision stage applies a waiting
 tick before it decides the first event whose stamp is at or after the tick's, or by itself in a
 cycle c in which D holds no event, the tick's stamp is at most c - 3, and no event in R1 to
 R5, in the replay buffer or at the head of a queue has an earlier stamp. An event that waited
-behind a backlog can find up to three ticks due, because it waited less than 359 cycles, so D
-adds refill x 1, x 2 or x 3, all formed in R5, and saturates at the depth.
+behind a backlog can find up to four ticks due, because a tick waits only while an event with
+an earlier stamp is undecided, which is less than 410 cycles. D adds refill x 1 to x 4, all
+formed in R5, and saturates at the depth.
 
 Pipeline
 ========
@@ -435,12 +436,25 @@ Replay
 ------
 
 At D an event that matches a valid order whose symbol index, side or price differs from what
-R3 used is not decided. In that cycle nothing is written or pushed for it, and it and every
-event in R1 to R5 are dropped from the pipeline. A replay buffer holds every picked event until its
-decision, six at most, and the merge sends the dropped events again in their order, from the
-next cycle, before any new event. When the event comes back to R3, every event with an older
-stamp has been decided, so its R3 sources are exact and it is decided. A replay costs 6 slots
-and never changes an outcome, which stays that of stamp order.
+R3 used is not decided. In that cycle nothing is written or pushed for it, and it, every event
+in R1 to R5 and the event that the merge picks in that same cycle are dropped from the
+pipeline. A replay buffer holds every picked event until its decision, seven at most (M to D),
+and the merge sends the dropped events again in their order, from the next cycle, before any
+new event and ahead of any events that an earlier replay left waiting in the buffer. When the
+event comes back to R3, every event with an older stamp has been decided, so its R3 sources
+are exact and it is decided. A replay costs 7 slots and never changes an outcome, which stays
+that of stamp order.
+
+The protocol model of the event pipeline found that a replay which drops only R1 to R5 lets the
+event picked in the replay's cycle enter R1 ahead of the older events sent again, and be decided
+out of stamp order. In its case, order 1 (buy 1) is open on symbol S with no long room left, a
+stale Enter repeats UserRefNum 1 on symbol T at stamp t, an Order Canceled of order 1 follows at
+t + 1 and replays at D, and Enter 3 (buy 1 on S, stamp t + 7) is picked in the replay's cycle.
+Enter 3 must pass on the room that the Canceled gives back, and without the fix it is decided
+first and rejected as POSITION. The same model found the forwarding windows exact. A window of
+3 decisions for the order table or of 1 for the symbol state fails, and without speculation
+source 1 the outcomes still hold because a replay covers every wrong guess, so that source only
+saves the replays of a Replace right behind its original's Enter.
 
 Tables
 ======
@@ -598,7 +612,7 @@ its handshake in cycle t + 11, so 12 beats are in use and the buffer never fills
 frame takes one slot and Order Replaced two, so with a response every 4 cycles and a fifth of
 them Order Replaced, responses take 0.30 of the slots and orders can have 0.70. The orders then
 wait in the order queue, and 16 buffer beats cover the 12 cycles of latency and a queue of 4
-orders. Commands take 1 slot, or 6 for those that pause the merge, and replays 6.
+orders. Commands take 1 slot, or 6 for those that pause the merge, and replays 7.
 
 Reset
 =====

@@ -7,7 +7,8 @@ through it (events that meet on one symbol, slot or session, full queues and buf
 outputs, resets with orders open at the exchange) and by recomputing its budgets. Rows GR1 to
 GR5 were found before the specification was written. Rows GR6 to GR15 were found while the
 interface and architecture were specified, by working the same kind of cases through the
-pipeline stage by stage. Every fix is part of the Benitoite risk gate interface and
+pipeline stage by stage, and row GR16 by the protocol model of the event pipeline run on the
+specified architecture. Every fix is part of the Benitoite risk gate interface and
 architecture.
 
 The gate has no RTL yet. The covering tests named here are to be written with the
@@ -161,6 +162,17 @@ verification work, and none of them exists yet, so the last column says what is 
      - The interface states that a frame cut by reset is not completed, and that the
        receiver of o_tx is reset with the gate or discards its partial frame.
      - t_reset_traffic
+   * - GR16
+     - Found by the protocol model of the event pipeline in the replay of GR6. Order 1 (buy 1)
+       is open on symbol S with no long room left. A stale Enter repeats UserRefNum 1 on
+       symbol T at stamp t, an Order Canceled of order 1 at t + 1 takes T from it and replays
+       at D, and Enter 3 (buy 1 on S, stamp t + 7) is picked in the replay's cycle. Dropping
+       only R1 to R5 lets Enter 3 enter R1 ahead of the older events sent again, so it is
+       decided before the Canceled and rejected as POSITION, where stamp order passes it.
+     - serious
+     - The event picked in the replay's cycle is dropped too and sent again behind the others,
+       and the replay buffer holds seven events.
+     - t_model_replay_pick, the pipeline model
 
 Budgets
 =======
@@ -195,7 +207,7 @@ Budgets
        queue stays below 13 of its 32 frames
    * - stamp width
      - 10 bits
-     - with 16 replays of 6 cycles ahead, W <= 112 + 0.6875 W gives W < 359, under the 512
+     - with 16 replays of 7 cycles ahead, W <= 128 + 0.6875 W gives W < 410, under the 512
        that modulo-1024 compares allow
    * - room width
      - 40 bits
