@@ -588,7 +588,8 @@ in 40-bit and credit in 64-bit two's complement arithmetic.
 An Enter or Replace that passes reserves its whole quantity. A Replace reserves in full while
 its original stays reserved, because until the exchange answers either order may still be
 filled. The reserved exposure is therefore never below what the exchange could still fill, at
-any interleaving of fills, cancels and replacements.
+any interleaving of fills, cancels and replacements. The protocol model of the order lifecycle
+finds a long exposure above the limit when the original is released at the Replace instead.
 
 A response names an order by its session (tid) and UserRefNum, and matches when that slot is
 valid and holds the same full UserRefNum. Responses are applied whatever the session's enable
