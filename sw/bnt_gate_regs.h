@@ -34,6 +34,8 @@
 #define BNT_GATE_STATUS_ORD_SYNC_MASK       0x00000002u
 #define BNT_GATE_STATUS_RSP_SYNC_SHIFT      2u
 #define BNT_GATE_STATUS_RSP_SYNC_MASK       0x00000004u
+#define BNT_GATE_STATUS_IDLE_SHIFT          3u
+#define BNT_GATE_STATUS_IDLE_MASK           0x00000008u
 
 /* interrupts, same bits in status and enable */
 #define BNT_GATE_IRQ_STATUS                 0x010u
@@ -96,6 +98,7 @@
 #define BNT_GATE_OP_READ_LIMITS             11u
 #define BNT_GATE_OP_READ_ORDER              12u
 #define BNT_GATE_OP_READ_SES                13u
+#define BNT_GATE_OP_ORDER_DROP              14u
 
 #define BNT_GATE_RESULT_OK                  0u
 #define BNT_GATE_RESULT_BAD_OP              1u
@@ -104,6 +107,8 @@
 #define BNT_GATE_RESULT_NO_SYMBOL           4u
 #define BNT_GATE_RESULT_SLOT_USED           5u
 #define BNT_GATE_RESULT_RANGE               6u
+#define BNT_GATE_RESULT_DUPLICATE           7u
+#define BNT_GATE_RESULT_NO_ORDER            8u
 
 /* limits, word j of CMD_DATA */
 #define BNT_GATE_LIM_MAX_QTY                0u
@@ -147,13 +152,23 @@
 /* READ_SES, word j of CMD_DATA */
 #define BNT_GATE_SES_CREDIT_LIMIT           0u
 #define BNT_GATE_SES_CREDIT_ROOM            2u
-#define BNT_GATE_SES_LAST_REFNUM            4u
-#define BNT_GATE_SES_BUCKET                 5u
-#define BNT_GATE_SES_RATE                   6u
-#define BNT_GATE_SES_RATE_REFILL_SHIFT      0u
-#define BNT_GATE_SES_RATE_REFILL_MASK       0x0000FFFFu
-#define BNT_GATE_SES_RATE_DEPTH_SHIFT       16u
-#define BNT_GATE_SES_RATE_DEPTH_MASK        0xFFFF0000u
+#define BNT_GATE_SES_CHARGED                4u
+#define BNT_GATE_SES_LAST_REFNUM            6u
+#define BNT_GATE_SES_BUCKET                 7u
+#define BNT_GATE_SES_BUCKET_MASK            0x0000FFFFu
+
+/* RATE_WRITE, word 0 of CMD_DATA */
+#define BNT_GATE_RATE_REFILL_SHIFT          0u
+#define BNT_GATE_RATE_REFILL_MASK           0x0000FFFFu
+#define BNT_GATE_RATE_DEPTH_SHIFT           16u
+#define BNT_GATE_RATE_DEPTH_MASK            0xFFFF0000u
+
+/* command ranges */
+#define BNT_GATE_ROOM_MIN                   (-(1LL << 38))
+#define BNT_GATE_ROOM_MAX                   ((1LL << 38) - 1)
+#define BNT_GATE_CREDIT_MIN                 (-(1LL << 62))
+#define BNT_GATE_CREDIT_MAX                 ((1LL << 62) - 1)
+#define BNT_GATE_NOTIONAL_LIMIT             (1ULL << 63)
 
 #define BNT_GATE_SIDE_BUY                   0u
 #define BNT_GATE_SIDE_SELL                  1u

@@ -284,16 +284,20 @@ for each write or edge, ordered before the orders of its cycle, and it takes no 
 
 The merge picks nothing in a cycle in which the replay buffer has events to send again (see
 Replay), and nothing in the 5 cycles after it picks a command that writes the symbol keys or
-limits (SYM_ADD, SYM_DEL, LIMIT_WRITE). Those commands write the key and limit macros at their
-decision, and the pause lets every later event read the macros after that write. Other
-commands and every order and response take one slot.
+limits (SYM_ADD, SYM_DEL, LIMIT_WRITE), and again in the 5 cycles after it sends such a command
+again after a replay. Those commands write the key and limit macros at their decision, and the
+pause lets every later event read the macros after that write. Such a command is always the
+last event that a replay drops, because its own pause leaves nothing behind it. Other commands
+and every order and response take one slot.
 
 A response or command waits behind events with older stamps only. At most 16 undecided orders
 hold the data buffer, a command takes at most 6 slots, and responses bring at most two events
 every 4 cycles. With at most one command every 32 cycles, a wait W is then at most
-16 + 6W / 32 + W / 2, so W stays below 52 cycles and the response queue below 13 frames. Each
-replay ahead adds 7 cycles. Each replay needs a rejected order ahead, of which there are at
-most 16, so every wait stays below 410 cycles, under the 512 that the stamp width allows.
+16 + 6W / 32 + W / 2 plus a few cycles for the event that is being picked and the rounding of
+the rates, so W stays below 55 cycles and the response queue holds at most 15 frames. Each
+replay ahead adds 7 cycles, and 5 more for the one command that it can send again. Each
+replay needs a rejected order ahead, of which there are at most 16, so every wait stays below
+426 cycles, under the 512 that the stamp width allows.
 
 Rate ticks take no slot. bnt_gate_csr makes a tick every RATE_PERIOD cycles and queues its
 stamp (TICK_DEPTH entries, ticks at least 128 cycles apart). The decision stage applies a waiting
@@ -301,8 +305,10 @@ tick before it decides the first event whose stamp is at or after the tick's, or
 cycle c in which D holds no event, the tick's stamp is at most c - 3, and no event in R1 to
 R5, in the replay buffer or at the head of a queue has an earlier stamp. An event that waited
 behind a backlog can find up to four ticks due, because a tick waits only while an event with
-an earlier stamp is undecided, which is less than 410 cycles. D adds refill x 1 to x 4, all
-formed in R5, and saturates at the depth.
+an earlier stamp is undecided, which is less than 426 cycles. R5 forms refill x 1 to x 4, and D
+counts the ticks that are still waiting in its own cycle with a stamp at or before the event's,
+selects that multiple and saturates at the depth. A tick that D applied by itself in the
+previous cycle has left the queue and is not counted again.
 
 Pipeline
 ========
@@ -324,12 +330,13 @@ stamp t for an event picked as soon as it is eligible.
      - t + 4
      - Enter: read the key set at the event's set (two fakeram7_64x256, 512 bits). Replace:
        read the order table at the original's slot. Response: read the order table at the
-       response's slot. SYM_ADD: read the key set of its index, to merge the new key in.
-       READ_ORDER: read the order table at its slot.
+       response's slot. SYM_ADD and READ_SYM: read the key set of the index. READ_ORDER and
+       ORDER_DROP: read the order table at the slot.
    * - R2
      - t + 5
-     - Compare the event's key with the 8 ways, masked by the key valid bits. The lowest way
-       that matches gives the symbol index set x 8 + way. Order table data arrives.
+     - Compare the event's key with the 8 ways, masked by the key valid bits. The way that
+       matches gives the symbol index set x 8 + way. SYM_ADD's compare finds a DUPLICATE, and
+       READ_SYM keeps way INDEX mod 8. Order table data arrives.
    * - R3
      - t + 6
      - Choose the symbol index, side and price (Speculation). Read the limits
@@ -364,8 +371,8 @@ the same cycle:
 * the symbol state of one index,
 * the slot bits of up to two slots (the event's own and, for a passed Replace or a Rejected of
   a replacement, the original's),
-* the session registers of the event's session (credit room, credit limit, last UserRefNum,
-  rate bucket, refill, depth), and every bucket for a tick,
+* the session registers of the event's session (credit room, credit limit, charged notional,
+  last UserRefNum, rate bucket, refill, depth), and every bucket for a tick,
 * for SYM_ADD, SYM_DEL and LIMIT_WRITE, the key set or limits word and the key valid bits.
 
 Every write is the whole new value of its field, never a delta, so forwarding is a select.
@@ -424,13 +431,17 @@ change while an order is valid. R3 takes them from the newest of these sources:
 
 #. an event in R4, R5 or D that would create the same slot if it passes (an Enter or a Replace
    with that slot as its new slot, or an ORDER_LOAD) and whose UserRefNum equals the one the
-   event names,
+   event names and, for an Enter or Replace, is above the session's last UserRefNum in the
+   R3 cycle,
 #. the decision of the previous cycle, if it wrote the slot's entry,
 #. the entry read at R1.
 
 A creator whose UserRefNum differs is passed over, because the event cannot match an order that
-it creates. The guess is wrong only when that creator is rejected while an older order with the
-same UserRefNum is valid in the slot, which needs a repeated UserRefNum from the host.
+it creates. An Enter or Replace whose UserRefNum is not above the last UserRefNum is passed
+over as well, because it will fail REFNUM, so a host that repeats UserRefNums causes no
+replay. Only REFNUM_WRITE can lower the last UserRefNum. The guess is therefore
+wrong only when an older order with the same UserRefNum is valid and that UserRefNum is above
+the last one, which needs an ORDER_LOAD above it or a REFNUM_WRITE that lowered it.
 
 Replay
 ------
@@ -442,8 +453,9 @@ pipeline. A replay buffer holds every picked event until its decision, seven at 
 and the merge sends the dropped events again in their order, from the next cycle, before any
 new event and ahead of any events that an earlier replay left waiting in the buffer. When the
 event comes back to R3, every event with an older stamp has been decided, so its R3 sources
-are exact and it is decided. A replay costs 7 slots and never changes an outcome, which stays
-that of stamp order.
+are exact and it is decided. An event dropped behind it can replay again on its own second
+pass, but each rejected creator causes at most one replay. A replay costs 7 slots and never
+changes an outcome, which stays that of stamp order.
 
 The protocol model of the event pipeline found that a replay which drops only R1 to R5 lets the
 event picked in the replay's cycle enter R1 ahead of the older events sent again, and be decided
@@ -488,8 +500,8 @@ Tables
      - valid, open, replacing, replaced-by slot
    * - sessions
      - registers
-     - credit limit (63), credit room (64), last UserRefNum (32), rate bucket, refill and depth
-       (16 each)
+     - credit limit (62), credit room (64), charged notional (64), last UserRefNum (32), rate
+       bucket, refill and depth (16 each)
 
 The contents of the macros are not reset. Every read of a macro is qualified by a register
 that reset clears (key valid, slot valid) or follows a command that wrote it (the limits and
@@ -533,13 +545,23 @@ doubling of width.
      - clock to output 0.1, forward select of the reserved notional 0.2, 64-bit add to the
        credit room 1.4, clamp and event selects 0.3, setup 0.1
      - 2.1 ns
+   * - release of an Order Accepted
+     - as the release, with a 3:2 compressor of 0.3 before the add, because the credit room
+       gains n - a x p
+     - 2.4 ns
    * - rate
      - clock to output 0.1, 16-bit saturating add of the refill 0.9, zero test 0.3, accept
        0.2, select 0.2, setup 0.1
      - 1.8 ns
 
-The period is 2.353 ns, so the longest path keeps about 0.25 ns. Each new room and credit room
-is formed for every case beside the compares, and only selects follow the accept.
+The period is 2.353 ns. Each new room and credit room is formed for every case beside the
+compares, and only selects follow the accept. The release of an Order Accepted, and of the new
+order's event of an Order Replaced, is estimated 0.05 ns over the period, so the decision loop
+is synthesized alone before its RTL is written. If the path does not close, those two events
+take their price at R2 instead of R3, from the sources one stage further ahead, so that a x p
+is ready after R4. R5 then forms n - a x p from every forwarding source but the decision of
+the previous cycle, and the merge leaves one slot empty before such an event when the event
+picked just before it names the same slot, so D adds a single operand to the credit room.
 
 Output unit
 ===========
@@ -552,9 +574,26 @@ reset) need no room but are taken under the same ready.
 
 bnt_gate_out takes decisions from the decision queue in order. For a pass it presents the
 frame's beats on o_tx, one a cycle while i_tx_tready is high, and frees each at its handshake.
-For a reject it presents the record on o_rej and, at its handshake, frees the frame's beats. The
-next decision is taken in the cycle after the previous frame's last beat or record leaves, so
-passed frames of one beat and rejects can leave at one a cycle. A decision is pushed for every
+For a reject it presents the record on o_rej and, at its handshake, frees the frame's beats.
+Each output has one output register, which is loaded whenever it is empty or its content is
+taken in the same cycle. In the cycle in which a frame's last beat or a record is taken, the
+next decision is taken from the queue and its first beat or record is loaded, so it is
+presented in the next cycle.
+
+.. list-table:: Back-to-back one-beat frames, outputs ready
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Output unit
+   * - H
+     - frame k's beat is taken, decision k + 1 is taken from the queue and its beat loaded
+   * - H + 1
+     - frame k + 1's beat is taken, decision k + 2 is taken and its beat loaded
+
+A one-beat frame or a record therefore leaves every cycle, and a two-beat frame every two
+cycles. A passed frame followed by a rejected one moves from o_tx to o_rej with no gap, and the
+record waits for the frame's last beat to be taken, so the two streams keep decision order. A decision is pushed for every
 decided order and every decided order holds at least one beat, so the decision queue holds at
 most 16 entries and is never full.
 
@@ -567,7 +606,8 @@ BUSY is clear copies CMD and CMD_DATA into the command event, sets BUSY and offe
 the merge until it is picked. cmd_done clears BUSY, writes RESULT and VALID and, for a read, the
 returned words into CMD_DATA. The rate timer counts RATE_PERIOD cycles, or 128 for smaller
 non-zero values, from the last write of RATE_PERIOD and queues a tick stamp each time it
-expires.
+expires. STATUS.IDLE is the AND of the units' empty flags (inputs between frames, data
+buffer, queues, command, replay buffer and pipeline stages).
 
 The 122 counters of 64 bits (29 for each session and 6 global) are registers. Their pulses
 come with a session and are registered once before they are counted, so a counter shows an
@@ -628,6 +668,6 @@ Assertions
 Besides the handshake and FIFO assertions of each unit, bnt_gate_risk asserts that the merge
 never picks an event whose stamp is above c - 3 or below the previous pick's, that no slot is
 created while valid, that a passed order leaves no room or credit room below zero, that every
-released quantity is at most the reserved, and that a replayed event is decided at its second
-pass. bnt_gate_out asserts that the decision queue never overflows and that every freed beat was
+released quantity is at most the reserved, and that the event that triggers a replay is decided
+at its next pass. bnt_gate_out asserts that the decision queue never overflows and that every freed beat was
 stored.

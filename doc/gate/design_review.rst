@@ -8,7 +8,8 @@ outputs, resets with orders open at the exchange) and by recomputing its budgets
 GR5 were found before the specification was written. Rows GR6 to GR15 were found while the
 interface and architecture were specified, by working the same kind of cases through the
 pipeline stage by stage, and row GR16 by the protocol model of the event pipeline run on the
-specified architecture. Every fix is part of the Benitoite risk gate interface and
+specified architecture. Rows GR17 to GR31 come from a review of the draft interface and
+architecture by a reviewer who worked cases through the text alone. Every fix is part of the Benitoite risk gate interface and
 architecture.
 
 The gate has no RTL yet. The covering tests named here are to be written with the
@@ -173,6 +174,133 @@ verification work, and none of them exists yet, so the last column says what is 
      - The event picked in the replay's cycle is dropped too and sent again behind the others,
        and the replay buffer holds seven events.
      - t_model_replay_pick, the pipeline model
+   * - GR17
+     - A stale Enter X repeats UserRefNum 1 of order O1 (symbol S) with symbol T at stamp s, an
+       Order Executed of UserRefNum 1 follows at s + 1, a LIMIT_WRITE of T lowering MAX_QTY
+       from 1,000 to 100 at s + 2, and an Enter of 500 on T at s + 6. The Executed replays and
+       drops the LIMIT_WRITE, which is sent again at s + 12 after its pause has run out. The
+       Enter, picked at s + 13, reads the old limits at R3 and passes QTY, where stamp order
+       rejects it.
+     - serious
+     - A command that pauses the merge pauses it again when a replay sends it again. It is
+       always the last event dropped, and the wait bound takes 5 more cycles for it.
+     - t_gr17_replay_limit_write
+   * - GR18
+     - One-beat orders at one a cycle with both outputs ready. The output unit took the next
+       decision only in the cycle after the previous frame left, so frames left every other
+       cycle, the buffer filled near cycle 20 and o_ord_tready fell in every other cycle,
+       against one decision a cycle and at least 0.65 orders a cycle.
+     - serious
+     - The output register is loaded with the next decision's first beat or record in the
+       cycle in which the previous frame's last beat or record is taken.
+     - t_throughput, t_throughput_rsp
+   * - GR19
+     - Maximum long 1,000 and O1 buy 800 open at the exchange. After a reset in mid-traffic
+       software writes P = 0 and cancels O1 with KILL set, but the exchange fills O1 for 800
+       before the Cancel arrives. The fill is unmatched and no Order Canceled comes, so once
+       KILL is cleared a buy of 1,000 passes. With a load instead, a fill of 300 taken before
+       the load of the remaining 500 leaves the long room at 500 against a true 200.
+     - serious
+     - The restore sequence takes every position, charge and loaded quantity from one snapshot
+       at one point of the response stream, loads every order whose fate is unknown, and after
+       cancelling writes P and the charges again from a later snapshot. ORDER_DROP removes an
+       order loaded in doubt.
+     - t_gr19_restore_fill, with the fill at every cycle of the sequence
+   * - GR20
+     - RATE_PERIOD 128, refill 1, depth 10, bucket 0. An order at s - 2, a tick at s - 1 and
+       Enters E and F of the session at s and s + 1. D applies the tick by itself in s + 8
+       while E in R5 has counted it in its refill sum, so E adds it again, E and F both pass,
+       and stamp order rejects F as RATE.
+     - serious
+     - R5 forms the multiples of the refill, and D picks the multiple from the ticks still
+       waiting in its own cycle.
+     - t_gr20_tick_alone
+   * - GR21
+     - A stale Enter with UserRefNum 1 and symbol T, then a Replace of original 1 to new
+       UserRefNum 2, which repeats a valid order's, then an Order Executed of UserRefNum 2.
+       The Replace replays, and the Executed, dropped behind it, replays again on its second
+       pass, which an assertion that every replayed event is decided at its second pass
+       rejects although the outcome is right.
+     - minor
+     - The assertion covers only the event that triggers a replay. Each rejected creator
+       causes at most one replay, so the wait bound holds.
+     - t_gr21_second_replay
+   * - GR22
+     - SYM_ADD of "ABC" at way 0 and again at way 3 of its set both succeed. With MAX_QTY 100
+       at one index and 1,000 at the other, the interface did not say which applies to an
+       Enter of 500, so the reference model could not decide it.
+     - minor
+     - SYM_ADD fails DUPLICATE when another valid way of the set holds the symbol.
+     - t_gr22_duplicate_key
+   * - GR23
+     - i_kill high through reset. The text said KILL_PIN rises in the second cycle after reset
+       without defining the reset cycles, and one reading puts the rise a cycle later.
+     - minor
+     - The interface defines the reset cycle and the first cycle after reset, and states
+       STATUS.KILL_PIN from the second cycle and its interrupt bit from the third.
+     - t_gr23_kill_at_reset
+   * - GR24
+     - RATE_PERIOD 128 written at cycle 0 and again at 256, with an Enter stamped 256 and an
+       empty bucket. The tick at 256 from the first write was neither kept nor dropped by the
+       text, so the Enter could pass or fail RATE.
+     - minor
+     - A write restarts the ticks from its completion cycle w, and no tick of the earlier
+       setting is made in cycle w or later.
+     - t_gr24_rate_rewrite
+   * - GR25
+     - A credit room of -10 and a CREDIT_ADJUST of 2^63 - 1 wrap the room to about 2^63, and
+       a POS_WRITE of 2^39 - 1 after a lowered MAX_LONG wraps a long room to about +2^39, so
+       every later order passes.
+     - minor
+     - Commands fail RANGE when P or a room would leave -2^38 to 2^38 - 1 or the credit room
+       -2^62 to 2^62 - 1. Executions go to a charged notional that CREDIT_ADJUST may not take
+       below 0, so no event can then wrap a value.
+     - t_gr25_command_range
+   * - GR26
+     - The host repeats the UserRefNum of a pending order with another symbol right before
+       each response for it. Every response takes the stale Enter's symbol and replays, 9
+       slots per 4 cycles, and the response queue overflows within the tap's contract.
+     - minor
+     - Speculation passes over an Enter or Replace whose UserRefNum is not above the last
+       one, because it will fail REFNUM. Replays then need a loaded order above the last
+       UserRefNum, which the restore sequence rules out.
+     - t_gr26_stale_refnum_rate
+   * - GR27
+     - The credit room gains n - a x p at an Order Accepted right behind a decision of the
+       same session, a three-operand add after the forward select, estimated at 2.4 ns
+       against 2.353 ns, where the budget counted one add.
+     - minor
+     - The budget shows the path. The decision loop is synthesized alone before its RTL, and
+       the architecture gives the restructure if it does not close.
+     - synthesis of the decision loop
+   * - GR28
+     - READ_SYM returns the key, but no stage read the key macro for it.
+     - minor
+     - READ_SYM reads the key set at R1 and keeps way INDEX mod 8.
+     - t_gr28_read_sym
+   * - GR29
+     - A sell of 100 at 10 fills at 12. The gate charges 1,000, the order's price, and the
+       exchange model counted 1,200 against a credit limit of 1,000, so the no-breach check
+       failed on a correct gate.
+     - minor
+     - The no-breach target counts orders and executions at each order's own price.
+     - t_no_breach
+   * - GR30
+     - One-beat orders and responses until cycle T and then nothing. About 20 cycles of
+       decisions remain after T, and more after replays or with tx stalled, so counts read 16
+       idle cycles after T were not exact as the text claimed.
+     - minor
+     - STATUS.IDLE shows the inputs, buffer, queues and pipeline empty, and counts are exact
+       two cycles after IDLE is read as 1.
+     - t_gr30_counts_idle
+   * - GR31
+     - MAX_NOTIONAL 2^64 - 1 and an Enter of 2^32 - 1 at 2^32 - 1. Its notional is negative in
+       64-bit two's complement, so it passes CREDIT and raises the credit room. An ORDER_LOAD of
+       the same values does the same.
+     - serious
+     - MAX_NOTIONAL is 63 bits, and ORDER_LOAD fails RANGE at a notional of 2^63 or more, so
+       every notional is below 2^63.
+     - t_gr31_notional_width
 
 Budgets
 =======
@@ -198,17 +326,19 @@ Budgets
      - responses every 4 cycles, a fifth Order Replaced: (0.8 x 1 + 0.2 x 2) / 4 = 0.30
        slots a cycle
    * - decision loop
-     - 2.1 of 2.353 ns
-     - the release path: 0.1 clock to output, 0.2 forward select, 1.4 64-bit add, 0.3 selects,
-       0.1 setup. The room and credit compares are 2.0 ns.
+     - 2.4 of 2.353 ns
+     - the release of an Order Accepted: 0.1 clock to output, 0.2 forward select, 0.3 3:2
+       compressor, 1.4 64-bit add, 0.3 selects, 0.1 setup (GR27). Other releases are 2.1 ns,
+       the room and credit compares 2.0 ns.
    * - response wait
-     - under 52 cycles
-     - W <= 16 + 6W / 32 + W / 2 with at most one command every 32 cycles, so the response
-       queue stays below 13 of its 32 frames
+     - under 55 cycles
+     - W <= 16 + 6W / 32 + W / 2 with at most one command every 32 cycles, plus the event being
+       picked and the rounding of the rates, so the response queue holds at most 15 of its 32
+       frames
    * - stamp width
      - 10 bits
-     - with 16 replays of 7 cycles ahead, W <= 128 + 0.6875 W gives W < 410, under the 512
-       that modulo-1024 compares allow
+     - with 16 replays of 7 cycles ahead and one resent command's pause of 5,
+       W <= 133 + 0.6875 W gives W < 426, under the 512 that modulo-1024 compares allow
    * - room width
      - 40 bits
      - limits are 32 bits and a passed order never takes a room below 0, so rooms need little

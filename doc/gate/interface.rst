@@ -20,7 +20,9 @@ are NUM_SES = 4 sessions, numbered 0 to 3 and carried in tid on every stream. A 
 ASCII bytes padded with spaces. The gate knows NUM_SYM = 256 symbols by their index, 0 to 255.
 
 A cycle is the clock period that starts at a rising edge of i_clk. A transfer takes place in the
-cycle at whose end valid and ready are both high. Cycle t + n is n cycles after cycle t.
+cycle at whose end valid and ready are both high. Cycle t + n is n cycles after cycle t. A reset
+cycle starts at a rising edge at which i_rst_n is low, and the first cycle after reset starts at
+the first rising edge at which i_rst_n is high again.
 
 An order's slot is its session and the low 7 bits of its UserRefNum, so each session has
 NUM_SLOT = 128 slots and the gate NUM_ORD = 512. A slot is valid while it holds an order that
@@ -136,10 +138,10 @@ o_ord_tready.
 Response tap. Frames follow the same tkeep rules and can have any number of beats, with idle
 cycles between beats. The first beats of two frames are at least 4 cycles apart. The
 responses of a session come in the order in which the exchange sent them, as its TCP stream
-delivers them. The gate
-keeps up with any traffic that meets this contract while commands come at most one every 32
-cycles and the host repeats no UserRefNum of an open order. Beyond that a frame that finds the
-response queue full is lost and counted (see Errors and outcomes).
+delivers them. The gate keeps up with any traffic that meets this contract while commands come
+at most one every 32 cycles and no loaded order's UserRefNum is above its session's last
+UserRefNum, as the restore sequence requires. Beyond that a frame that finds the response queue
+full is lost and counted (see Errors and outcomes).
 
 i_kill. The pin may change at any time and is taken through a synchronizer. A level that is
 held for less than 2 cycles may be missed.
@@ -472,7 +474,8 @@ this order.
    * - command
      - the cycle in which the APB write to CMD completes
    * - rate tick
-     - every RATE_PERIOD cycles after the cycle in which a write of RATE_PERIOD completes
+     - cycle w + n x RATE_PERIOD for n = 1, 2 and on, where w is the completion cycle of the
+       last write of RATE_PERIOD
 
 Settings that an order reads without a command are taken for its stamp. An order sees every
 write of SES_CTRL, CTRL.KILL and RATE_PERIOD that completed in its stamp cycle or earlier. It
@@ -580,10 +583,16 @@ Orders and limits
 Each symbol has the limits of the table below. A symbol's long room is MAX_LONG - P less the
 reserved quantity of its valid buy orders, and its short room is MAX_SHORT + P less the reserved
 quantity of its valid orders of sides 'S', 'T' and 'E'. A session's credit room is its credit
-limit less the reserved notional of its valid orders, less the notional of its executions, and
-less the sum of its credit adjustments. The gate keeps the rooms themselves, updates them at
-every event as in the next table, and keeps these equations exactly, with rooms and positions
-in 40-bit and credit in 64-bit two's complement arithmetic.
+limit less the reserved notional of its valid orders and less its charged notional, which is the
+notional of its executions at their orders' prices plus its credit adjustments. The gate keeps
+the rooms and the charged notional themselves, updates them at every event as in the next
+table, and keeps these equations exactly.
+
+Rooms and positions are 40-bit and the credit room 64-bit two's complement values. A command
+that would leave a room or a position outside -2^38 to 2^38 - 1, or the credit room outside
+-2^62 to 2^62 - 1, fails as RANGE (see Commands), the credit limit is below 2^62 and every
+notional below 2^63. Orders then never take a room below 0, and responses only give back what
+was reserved, so no event can take a value out of its width and the arithmetic never wraps.
 
 An Enter or Replace that passes reserves its whole quantity. A Replace reserves in full while
 its original stays reserved, because until the exchange answers either order may still be
@@ -628,9 +637,9 @@ as q and counted as EXCESS.
      - With d' = min(d, q), q falls by d' and n by d' x p. The side's room rises by d' and
        the credit room by d' x p.
    * - Order Executed (e)
-     - With e' = min(e, q), q falls by e' and n by e' x p. The credit room does not change,
-       because the notional now counts as executed. A buy raises P and the short room by e'.
-       A sell of any kind lowers P by e' and raises the long room by e'.
+     - With e' = min(e, q), q falls by e' and n by e' x p, and the charged notional rises by
+       e' x p, so the credit room does not change. A buy raises P and the short room by e'. A
+       sell of any kind lowers P by e' and raises the long room by e'.
    * - Order Rejected
      - q goes back to the side's room and n to the credit room, and the slot is freed. If the
        order replaces an original that is still valid and marked as being replaced by this
@@ -677,7 +686,8 @@ While RATE_PERIOD is not 0, every session has a bucket of up to 65,535 tokens. A
 or Replace takes one token, and an order that finds the bucket empty is rejected as RATE. A
 tick adds the session's RATE_REFILL to its bucket, which saturates at RATE_DEPTH. A tick is
 applied before every event whose stamp is at or after its own. RATE_PERIOD values of 1 to 127
-act as 128. Every write of RATE_PERIOD restarts the ticks from its completion cycle. A
+act as 128. Every write of RATE_PERIOD restarts the ticks from its completion cycle w, so a tick
+that the earlier setting would have made in cycle w or later is not made. A
 RATE_WRITE command sets the session's refill and depth and fills its bucket to the new depth.
 With RATE_PERIOD at 0 there are no ticks, the RATE check is off and the buckets do not change.
 
@@ -765,8 +775,9 @@ changes the whole register. Reserved bits read 0 and ignore writes.
      - STATUS
      - RO
      - 0
-     - [0] KILL_PIN: the synchronized i_kill. [1] ORD_SYNC, [2] RSP_SYNC: the input has
-       ended its discard after reset.
+     - [0] KILL_PIN: i_kill as sampled at the edge that starts the previous cycle. [1] ORD_SYNC, [2] RSP_SYNC: the input has
+       ended its discard after reset. [3] IDLE: no frame is held in the data buffer or in
+       progress on an input, and no event or command waits or is in the pipeline.
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -814,7 +825,7 @@ changes the whole register. Reserved bits read 0 and ignore writes.
      - the held word
 
 STATUS shows live values. ORD_SYNC and RSP_SYNC are 0 from reset until their input's first
-tlast. The value of a SES_CTRL, CTRL.KILL or RATE_PERIOD write applies to orders stamped in the
+tlast. IDLE reads 1 in the first cycle after reset. The value of a SES_CTRL, CTRL.KILL or RATE_PERIOD write applies to orders stamped in the
 write's completion cycle and later. o_irq is a register that follows the OR of IRQ_STATUS AND
 IRQ_ENABLE one cycle later. IRQ_STATUS bits are set by their events and cleared by writing 1,
 and an event in the cycle of the clear leaves its bit set.
@@ -833,7 +844,7 @@ and an event in the cycle of the clear leaves its bit set.
    * - RSP_FORMAT
      - a response frame is malformed
    * - KILL_PIN
-     - the synchronized i_kill rises
+     - STATUS.KILL_PIN rises. The bit reads 1 from the next cycle.
    * - CMD_DONE
      - a command ends
    * - REJECT
@@ -860,8 +871,9 @@ state after every event with an earlier stamp, so it is exact in mid-traffic.
    * - 1
      - SYM_ADD
      - Adds the symbol of DATA0 and DATA1 at index INDEX. Fails HASH unless INDEX / 8 is the
-       symbol's set, and WAY_USED if the index is valid. The index becomes valid with every
-       limit 0, HALTED set, P = 0 and both rooms 0.
+       symbol's set, WAY_USED if the index is valid, and DUPLICATE if another valid way of the
+       set holds the same 8 bytes. The index becomes valid with every limit 0, HALTED set,
+       P = 0 and both rooms 0.
    * - 2
      - SYM_DEL
      - The index is no longer valid, so Enters of its symbol fail UNKNOWN. Its limits and
@@ -870,26 +882,29 @@ state after every event with an earlier stamp, so it is exact in mid-traffic.
      - LIMIT_WRITE
      - Writes the limits of INDEX from DATA0 to DATA7. The long room moves by the change of
        MAX_LONG and the short room by the change of MAX_SHORT. Fails NO_SYMBOL if the index
-       is not valid.
+       is not valid, and RANGE if DATA4 bit 31 is set or a room would leave its range.
    * - 4
      - POS_WRITE
      - Sets P of INDEX to DATA1:DATA0 bits [39:0]. The long room moves by P - P' and the
-       short room by P' - P. Fails NO_SYMBOL.
+       short room by P' - P. Fails NO_SYMBOL, or RANGE if P' or a room would leave its range.
    * - 5
      - ORDER_LOAD
      - Loads an open order into session SESSION at the slot of the UserRefNum in DATA0, with
        the symbol index and side of DATA1, price DATA2 and quantity DATA3. It is reserved as a
        passed Enter is, in the open state, with no check, and the last UserRefNum and bucket do
        not change. Fails NO_SYMBOL, SLOT_USED if the slot is valid, or RANGE if the quantity
-       is 0.
+       is 0, quantity x price is 2^63 or more, or a room or the credit room would leave its
+       range.
    * - 6
      - CREDIT_LIMIT
-     - Sets the credit limit of SESSION to DATA1:DATA0 bits [62:0]. The credit room moves by
-       the change.
+     - Sets the credit limit of SESSION to DATA1:DATA0. The credit room moves by the change.
+       Fails RANGE if bit 63 or 62 is set or the credit room would leave its range.
    * - 7
      - CREDIT_ADJUST
-     - Lowers the credit room of SESSION by DATA1:DATA0, a signed 64-bit amount. A positive
-       amount charges notional already used, and a negative one gives credit back.
+     - Adds DATA1:DATA0, a signed 64-bit amount, to the charged notional of SESSION and takes
+       it from the credit room. A positive amount charges notional already used, and a
+       negative one gives credit back. Fails RANGE if the charged notional would fall below 0
+       or the credit room would leave its range.
    * - 8
      - REFNUM_WRITE
      - Sets the last UserRefNum of SESSION to DATA0.
@@ -908,13 +923,20 @@ state after every event with an earlier stamp, so it is exact in mid-traffic.
      - Returns the order in slot INDEX [6:0] of SESSION. VALID is the slot's valid bit.
    * - 13
      - READ_SES
-     - Returns the credit, refnum and rate state of SESSION. VALID is 1.
+     - Returns the credit, last UserRefNum and bucket of SESSION. VALID is 1.
+   * - 14
+     - ORDER_DROP
+     - Acts on the order of SESSION with the UserRefNum in DATA0 as an Order Rejected would,
+       releasing its reservation and freeing its slot. Fails NO_ORDER if no order matches. It
+       lets software drop an order that it loaded or that the exchange never received.
 
 Any other OP fails BAD_OP. RESULT codes are 0 OK, 1 BAD_OP, 2 HASH, 3 WAY_USED, 4 NO_SYMBOL,
-5 SLOT_USED and 6 RANGE. A read that finds VALID 0 returns all data words 0, and every data word
-that a read does not name is written 0. Commands other than reads leave CMD_DATA as written.
-Keys are held with the first byte of the symbol in the most significant bits of DATA0. Values
-of 40 bits are returned sign-extended over two words, low word first.
+5 SLOT_USED, 6 RANGE, 7 DUPLICATE and 8 NO_ORDER. The ranges are those of Orders and limits:
+-2^38 to 2^38 - 1 for P and the rooms, and -2^62 to 2^62 - 1 for the credit room. A read that
+finds VALID 0 returns all data words 0, and every data word that a read does not name is
+written 0. Commands other than reads leave CMD_DATA as written. Keys are held with the first
+byte of the symbol in the most significant bits of DATA0. Values of 40 bits are returned
+sign-extended over two words, low word first.
 
 .. list-table:: Command data
    :header-rows: 1
@@ -926,7 +948,7 @@ of 40 bits are returned sign-extended over two words, low word first.
      - DATA0 symbol bytes 0 to 3, DATA1 bytes 4 to 7. READ_SYM also returns DATA2 and DATA3
        P, DATA4 and DATA5 the long room, DATA6 and DATA7 the short room.
    * - LIMIT_WRITE, READ_LIMITS
-     - DATA0 MAX_QTY, DATA1 PRICE_LO, DATA2 PRICE_HI, DATA3 and DATA4 MAX_NOTIONAL (64 bits),
+     - DATA0 MAX_QTY, DATA1 PRICE_LO, DATA2 PRICE_HI, DATA3 and DATA4 MAX_NOTIONAL (63 bits),
        DATA5 MAX_LONG, DATA6 MAX_SHORT, DATA7 [0] HALTED and [1] SHORT_OK. All unsigned.
    * - POS_WRITE
      - DATA0 and DATA1, P' in bits [39:0] as a signed value. Bits [63:40] are ignored.
@@ -935,7 +957,7 @@ of 40 bits are returned sign-extended over two words, low word first.
        3 'E'), DATA2 price, DATA3 quantity
    * - CREDIT_LIMIT, CREDIT_ADJUST
      - DATA0 bits [31:0], DATA1 bits [63:32]
-   * - REFNUM_WRITE
+   * - REFNUM_WRITE, ORDER_DROP
      - DATA0 UserRefNum
    * - RATE_WRITE
      - DATA0 [15:0] refill, [31:16] depth
@@ -944,8 +966,8 @@ of 40 bits are returned sign-extended over two words, low word first.
        replaced, [18] has an original, [30:24] original slot. DATA2 price, DATA3 q, DATA4 and
        DATA5 n, DATA6 [6:0] the slot that replaces it.
    * - READ_SES
-     - DATA0 and DATA1 credit limit, DATA2 and DATA3 credit room, DATA4 last UserRefNum,
-       DATA5 [15:0] bucket, DATA6 [15:0] refill and [31:16] depth
+     - DATA0 and DATA1 credit limit, DATA2 and DATA3 credit room, DATA4 and DATA5 charged
+       notional, DATA6 last UserRefNum, DATA7 [15:0] bucket
 
 Symbol hash
 -----------
@@ -963,7 +985,8 @@ Counters are 64 bits wide and count from reset or the last CNT_CLR. A read of CN
 bits [31:0] of counter k and copies bits [63:32] into a held word shared by all counters. A
 read of any CNT_HI returns the held word, so software reads CNT_LO(k) and then CNT_HI(k) with
 no other CNT_LO read between. A counter includes an event from the second cycle after the
-event's cycle, so counts are exact once the gate has been idle for 16 cycles. Whether an event
+event's cycle, so a counter read that completes two or more cycles after a STATUS read that
+returned IDLE includes every frame and event that ended before that STATUS read. Whether an event
 within two cycles of a CNT_CLR write is counted after the clear is free. Each session has 29
 counters, k = 32s + i, and the gate has 6 global ones, k = 128 + i. Counters with i from 29 to
 31 of a session are not mapped.
@@ -1094,8 +1117,9 @@ of o_tx must be reset with the gate or discard a partial frame.
      - low until set by an access or an interrupt
    * - i_kill
      - synchronizer cleared
-     - sampled from the first edge after reset. If the pin is high, KILL_PIN rises in the
-       second cycle after reset and sets its interrupt bit.
+     - sampled from the edge that starts the first cycle after reset. If the pin is high,
+       STATUS.KILL_PIN reads 1 from the second cycle after reset and IRQ_STATUS.KILL_PIN from
+       the third.
 
 A frame in progress at reset cannot be parsed from its middle, and the gate cannot tell a
 first beat from a later one. After reset each input therefore discards every beat up to and
@@ -1111,22 +1135,31 @@ Restore after reset
 
 The gate forgets every order at reset while the exchange may still hold some of them, so
 software must restore the state before it enables a session. Until then Enters and Replaces of
-the session are rejected as SESSION, and control packets pass, so the session can log in.
+the session are rejected as SESSION, and control packets pass, so the session can log in. The
+exchange can fill orders while the state is restored, and the responses keep arriving, so
+every value that software writes for a session is taken from one snapshot of its own books at
+one point of the session's response stream.
 
-#. Add every symbol (SYM_ADD), and write its limits (LIMIT_WRITE) and its position
-   (POS_WRITE).
+#. Add every symbol (SYM_ADD), and write its limits (LIMIT_WRITE) and its position as of the
+   snapshot (POS_WRITE).
 #. For every session, write its credit limit (CREDIT_LIMIT), charge the notional of its
-   executions so far at their orders' prices (CREDIT_ADJUST), write its rate settings
-   (RATE_WRITE) when RATE_PERIOD is used, and write a last UserRefNum at least as high as any
-   UserRefNum the session has used (REFNUM_WRITE).
-#. For every order still open at the exchange, load it with its open quantity (ORDER_LOAD), so
-   that its reservation and its later responses count. Alternatively have those orders
-   cancelled first. The session can be enabled with SES_CTRL.KILL set, in which state only its
-   Cancels pass, and software waits for every Order Canceled.
+   executions up to the snapshot at their orders' prices (CREDIT_ADJUST), write its rate
+   settings (RATE_WRITE) when RATE_PERIOD is used, and write a last UserRefNum at least as
+   high as any UserRefNum the session has used (REFNUM_WRITE).
+#. Load every order whose fate at the snapshot is open or unknown, with its open quantity at
+   the snapshot (ORDER_LOAD). Frames that the host sent shortly before the reset may have left
+   the gate, so they count as unknown. Software drops with ORDER_DROP an order that it later
+   learns the exchange never held.
 #. Set SES_CTRL.ENABLE, with KILL clear.
 
-A response for an order that has not yet been loaded is counted as unmatched and is lost to
-the accounting, so orders are loaded before their responses can arrive.
+A response after the snapshot that the gate takes before its order is loaded is unmatched.
+Its fill is then missing from both P and the loaded quantity, so the room of the order's side
+and the credit room stay exact and the other room stays low, never high.
+
+Instead of loading its open orders, software can have them cancelled. It enables the session
+with SES_CTRL.KILL set, in which state only Cancels pass, sends a Cancel for each, and waits for
+the last response of each. It then writes P and charges the executions again from a snapshot
+taken after those responses, and clears KILL.
 
 Where events meet
 =================
@@ -1208,7 +1241,12 @@ follows from that order and the rules above.
        order.
    * - A Cancel for an order the gate does not hold
      - Forwarded. The exchange's answer, if any, is unmatched.
-   * - An SYM_ADD at an index whose old orders are still open
+   * - A SYM_ADD of a symbol that another valid way of its set already holds
+     - Refused as DUPLICATE, so every symbol has at most one index.
+   * - A fill at the exchange while the state is restored after reset
+     - Applied if its order is loaded before the response's stamp, and otherwise unmatched,
+       which leaves the rooms exact or low (see Restore after reset).
+   * - A SYM_ADD at an index whose old orders are still open
      - Refused as WAY_USED while the index is valid. After a SYM_DEL the add is accepted and
        resets the index's state, so responses of the old orders then move the new symbol's
        rooms. Software must not reuse an index while its orders are open.
@@ -1236,7 +1274,7 @@ The targets below are the specification's.
        busy slots. An exchange model accepts, rejects, fills in parts, cancels and replaces
        after 50 to 2,000 cycles. Over 200,000 orders on fixed seeds: at every step every
        symbol's and session's exposure in the exchange model, counting every open order as
-       filled, is within its limits. Every forwarded frame and every reject reason equals the
+       filled and every order and execution at the order's own price, is within its limits. Every forwarded frame and every reject reason equals the
        reference model's. Rooms, positions, credit and open orders read by commands at the
        end equal the model's.
    * - latency
