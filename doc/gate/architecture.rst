@@ -425,9 +425,10 @@ in cycle c misses those of c + 1 and c + 2.
 Speculation
 -----------
 
-A Replace or a response needs at R3 the symbol index, side and price of the order it names,
-before the up to three events ahead of it in R4, R5 and D have been decided. The three never
-change while an order is valid. R3 takes them from the newest of these sources:
+A Replace, a response or an ORDER_DROP needs at R3 the symbol index, side and price of the
+order it names, before the up to three events ahead of it in R4, R5 and D have been decided.
+The three never change while an order is valid. R3 takes them from the newest of these
+sources:
 
 #. an event in R4, R5 or D that would create the same slot if it passes (an Enter or a Replace
    with that slot as its new slot, or an ORDER_LOAD) and whose UserRefNum equals the one the
