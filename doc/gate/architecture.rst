@@ -594,9 +594,10 @@ presented in the next cycle.
 
 A one-beat frame or a record therefore leaves every cycle, and a two-beat frame every two
 cycles. A passed frame followed by a rejected one moves from o_tx to o_rej with no gap, and the
-record waits for the frame's last beat to be taken, so the two streams keep decision order. A decision is pushed for every
-decided order and every decided order holds at least one beat, so the decision queue holds at
-most 16 entries and is never full.
+record waits for the frame's last beat to be taken, so the two streams keep decision order.
+
+A decision is pushed for every decided order and every decided order holds at least one beat,
+so the decision queue holds at most 16 entries and is never full.
 
 Register unit
 =============
