@@ -10,7 +10,7 @@ CC := gcc
 CFLAGS := -O2 -mcx16
 TIME_LIMIT ?= 300
 
-MODELS := bnt_msg bnt_msg_noreset bnt_pipe bnt_feed_chan bnt_feed_pipe
+MODELS := bnt_msg bnt_msg_noreset bnt_pipe bnt_feed_chan bnt_feed_pipe bnt_gate_life bnt_gate_pipe
 
 .PHONY: all clean
 .SECONDARY:
