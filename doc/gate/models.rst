@@ -61,7 +61,10 @@ The model checks:
   equal the exchange's.
 - Every response finds an order in the table in the state that expects it. A response for
   no order, an Accepted of an order that is not pending, an Order Replaced of an original
-  that is not being replaced, or a quantity above the open quantity is an ``error``.
+  that is not being replaced, or a quantity above the open quantity is an ``error``. The
+  interface matches a response by its slot and UserRefNum alone and asks for no state, so
+  these checks are stricter than the design. They hold because the exchange answers in
+  order, for example an Accepted always before an Order Replaced of the same original.
 - No state is stuck (``--deadlock-detection stuck``).
 
 The model needed these rules, which the interface states: a Replace may name an original
@@ -130,7 +133,15 @@ replayed events and was decided before events with earlier stamps (case
 ``gate_model_replay_pick``). The event picked in that cycle now goes back with the others,
 and the replay buffer holds seven events.
 
-Left out of the pipeline model: prices, notional and the credit room (every price is 1, and
+The model's guess at R3 takes a creator in R4 to D whatever its UserRefNum, while the
+architecture passes over a creator whose UserRefNum is not above the session's last one. The
+model therefore guesses wrong and replays in cases that the design does not replay (such as
+case 1), and each of its replays is checked all the same. The architecture lets an event that
+was dropped behind a replay replay once more on its own second pass; no modelled case reaches
+that, and the model's check that no event replays twice held in every run.
+
+Left out of the pipeline model: REFNUM_WRITE and other commands than the limit and position
+writes, prices, notional and the credit room (every price is 1, and
 the session registers are read directly at D, not forwarded), the symbol keys and key writes
 (an Enter names its symbol index), rate ticks, kill and session enable, sells in an Enter,
 quantities above 1, runs of more than four events, and queues deeper than one event (two for
