@@ -281,7 +281,10 @@ Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
 run and are reported, but do not fail the target. `make lint`, `make elab`, `make coverage`,
-`make formal` and `make mutants-ci` take both blocks. CI_RUN_FIGURES
+`make formal` and `make mutants-ci` take both blocks. `.ci/run` took 20.3 minutes of wall time
+on an 8-core machine, from a fresh clone with an empty HOME (390 passed, 0 failed in
+`make test`; the 60 mutant rows took 6.3 minutes of it). It has not been run on a 2-core
+machine.
 
 Other targets: `make synth` and `make synth-feed` (full-size synthesis and timing of each
 block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout
