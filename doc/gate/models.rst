@@ -24,7 +24,7 @@ past five minutes.
    ===============  ==========  ======  ======
    model            states      time    result
    ===============  ==========  ======  ======
-   bnt_gate_life    2,572,073   73 s    pass
+   bnt_gate_life    2,572,073   15 s    pass
    bnt_gate_pipe    80,198      2 s     pass
    ===============  ==========  ======  ======
 

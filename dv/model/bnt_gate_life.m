@@ -121,6 +121,39 @@ begin
   push(to_gate, m);
 end;
 
+procedure send(kind: kind_e; a: user_ref_t; b: user_ref_t; side: side_e; qty: qty_t; price: price_t);
+var m: msg_t;
+begin
+  undefine m;
+  m.kind := kind;
+  m.a := a;
+  m.qty := qty;
+  if kind != CANCEL then
+    m.side := side;
+    m.price := price;
+  end;
+  if kind = REPLACE then m.b := b; end;
+  push(to_exchange, m);
+end;
+
+procedure book_open(r: user_ref_t; side: side_e; price: price_t; qty: qty_t);
+begin
+  book[r].live := true;
+  book[r].side := side;
+  book[r].price := price;
+  book[r].qty := qty;
+end;
+
+-- the exchange takes qty off a live order, which ends at 0
+procedure book_reduce(r: user_ref_t; qty: qty_t);
+begin
+  book[r].qty := book[r].qty - qty;
+  if book[r].qty = 0 then
+    undefine book[r];
+    book[r].live := false;
+  end;
+end;
+
 -- reservations
 
 procedure reserve(side: side_e; qty: qty_t; notional: notional_t);
@@ -246,18 +279,11 @@ ruleset side: side_e; qty: qty_t; price: price_t do
     to_exchange.cnt < LINK_DEPTH & last_ref < NUM_REF
   ==>
   var r: user_ref_t;
-  var m: msg_t;
   begin
     r := last_ref + 1;
     if order_passes(r, side, qty, price) then
       enter_entry(r, side, qty, price, 0);
-      undefine m;
-      m.kind := ENTER;
-      m.a := r;
-      m.side := side;
-      m.qty := qty;
-      m.price := price;
-      push(to_exchange, m);
+      send(ENTER, r, r, side, qty, price);
     end;
   end;
 endruleset;
@@ -266,25 +292,18 @@ ruleset o: user_ref_t; qty: qty_t; price: price_t do
   rule "replace order"
     to_exchange.cnt < LINK_DEPTH & last_ref < NUM_REF
   ==>
-  var m: msg_t; side: side_e; os: slot_t; r: user_ref_t;
+  var side: side_e; os: slot_t; r: user_ref_t;
   begin
     r := last_ref + 1;
     os := slot_of(o);
-    -- REFNUM and SLOT come before UNKNOWN, so a busy new slot rejects first
-    if r > last_ref & !entry[slot_of(r)].valid & holds(o) then
+    -- SLOT comes before UNKNOWN, so a busy new slot rejects first
+    if !entry[slot_of(r)].valid & holds(o) then
       if !entry[os].replacing then
         side := entry[os].side;
         if order_passes(r, side, qty, price) then
           enter_entry(r, side, qty, price, o);
           entry[os].replacing := true;
-          undefine m;
-          m.kind := REPLACE;
-          m.a := o;
-          m.b := r;
-          m.side := side;
-          m.qty := qty;
-          m.price := price;
-          push(to_exchange, m);
+          send(REPLACE, o, r, side, qty, price);
         end;
       end;
     end;
@@ -295,13 +314,8 @@ ruleset r: user_ref_t; left: qty_t do
   rule "cancel order"
     to_exchange.cnt < LINK_DEPTH
   ==>
-  var m: msg_t;
   begin
-    undefine m;
-    m.kind := CANCEL;
-    m.a := r;
-    m.qty := left;
-    push(to_exchange, m);
+    send(CANCEL, r, r, BUY, left, 1);
   end;
 endruleset;
 
@@ -320,10 +334,7 @@ ruleset accepted: qty_t do
     if accepted = 0 then
       respond(REJECTED, m.a, m.a, 0);
     else
-      book[m.a].live := true;
-      book[m.a].side := m.side;
-      book[m.a].price := m.price;
-      book[m.a].qty := accepted;
+      book_open(m.a, m.side, m.price, accepted);
       respond(ACCEPTED, m.a, m.a, accepted);
     end;
   end;
@@ -346,10 +357,7 @@ ruleset open_qty: qty_t; refuse: boolean do
       undefine book[m.a];
       book[m.a].live := false;
       if open_qty > 0 then
-        book[m.b].live := true;
-        book[m.b].side := m.side;
-        book[m.b].price := m.price;
-        book[m.b].qty := open_qty;
+        book_open(m.b, m.side, m.price, open_qty);
       end;
       respond(REPLACED, m.a, m.b, open_qty);
     end;
@@ -365,11 +373,7 @@ begin
   pop(to_exchange);
   if book[m.a].live & book[m.a].qty > m.qty then
     d := book[m.a].qty - m.qty;
-    book[m.a].qty := m.qty;
-    if m.qty = 0 then
-      undefine book[m.a];
-      book[m.a].live := false;
-    end;
+    book_reduce(m.a, d);
     respond(CANCELED, m.a, m.a, d);
   end;
 end;
@@ -385,11 +389,7 @@ ruleset r: user_ref_t; qty: qty_t do
       true_position := true_position - qty;
     end;
     true_executed := true_executed + qty * book[r].price;
-    book[r].qty := book[r].qty - qty;
-    if book[r].qty = 0 then
-      undefine book[r];
-      book[r].live := false;
-    end;
+    book_reduce(r, qty);
     respond(EXECUTED, r, r, qty);
   end;
 
@@ -397,11 +397,7 @@ ruleset r: user_ref_t; qty: qty_t do
     book[r].live & qty > 0 & qty <= book[r].qty & to_gate.cnt < LINK_DEPTH
   ==>
   begin
-    book[r].qty := book[r].qty - qty;
-    if book[r].qty = 0 then
-      undefine book[r];
-      book[r].live := false;
-    end;
+    book_reduce(r, qty);
     respond(CANCELED, r, r, qty);
   end;
 endruleset;

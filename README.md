@@ -220,7 +220,7 @@ not written yet; the two protocol models pass `make model`:
 
 | figure | required | measured | make target |
 | --- | --- | --- | --- |
-| order lifecycle model: one session, one symbol, three UserRefNums, quantities 0-3 | no exposure below what the exchange could fill, no room below zero, every reservation released, no unexpected message, no deadlock | none found (2,572,073 states in 73 s) | `make model` |
+| order lifecycle model: one session, one symbol, three UserRefNums, quantities 0-3 | no exposure below what the exchange could fill, no room below zero, every reservation released, no unexpected message, no deadlock | none found (2,572,073 states in 15 s) | `make model` |
 | event pipeline model: two symbols, four slots, seven meeting cases at every spacing | entry and symbol state at the decision equal the tables, replays exact, decisions in pick order, every run ends | none found (80,198 states in 2 s), after the replay fix that the model showed was needed | `make model` |
 
 ## Documents
