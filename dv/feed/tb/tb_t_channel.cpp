@@ -7,11 +7,6 @@ namespace {
 
 uint32_t status_of(Env& env, int channel) { return env.apb_read(channel_reg(channel, kChStatus)); }
 
-void send_both(Env& env, int channel, uint64_t seq, uint16_t count, uint64_t gap = 15) {
-  send_packet(env, 0, channel, seq, count);
-  send_packet(env, 1, channel, seq, count, env.cycle() + gap);
-}
-
 }  // namespace
 
 // end of session with nothing held and with packets held, then armed again. Line B's copies

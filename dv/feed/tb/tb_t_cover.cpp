@@ -281,12 +281,10 @@ FEED_TEST(t_cover_max_count, 200000) {
   no_drops(env);
 
   uint64_t e = env.settings.channels[channel].start;
-  send_packet(env, 0, channel, e, 1);
-  send_packet(env, 1, channel, e, 1, env.cycle() + 10);
+  send_both(env, channel, e, 1, 10);
   settle(env);
   size_t before = env.server.seen.size();
-  send_packet(env, 0, channel, e + 4, 2);
-  send_packet(env, 1, channel, e + 4, 2, env.cycle() + 10);
+  send_both(env, channel, e + 4, 2, 10);
   settle(env, 400);
   env.run_until([&] { return env.checker.tracks[channel].e == e + 6; }, 20000, "the gap recovered");
   settle(env);

@@ -276,11 +276,9 @@ FEED_TEST(t_late_retx, 400000) {
   no_drops(env);
 
   uint64_t e = env.settings.channels[channel].start;
-  send_packet(env, 0, channel, e, 1);
-  send_packet(env, 1, channel, e, 1, env.cycle() + 10);
+  send_both(env, channel, e, 1, 10);
   settle(env);
-  send_packet(env, 0, channel, e + 3, 2);
-  send_packet(env, 1, channel, e + 3, 2, env.cycle() + 10);
+  send_both(env, channel, e + 3, 2, 10);
   settle(env, 3000);
 
   expect(env, record_at(env, channel, e + 1, fr::kRecordGap) != 0, "the gap at %llu was not reported",
@@ -297,8 +295,7 @@ FEED_TEST(t_late_retx, 400000) {
   send_packet(env, 1, channel, e + 9, kEndOfSession, 0, true);
   settle(env);
   expect(env, !env.checker.tracks[channel].ended, "an end packet from the server ended the session");
-  send_packet(env, 0, channel, e + 5, 5);
-  send_packet(env, 1, channel, e + 5, 5, env.cycle() + 10);
+  send_both(env, channel, e + 5, 5, 10);
   settle(env);
   env.finish();
   note(env, "late answers and an answer ahead of E dropped as duplicates");

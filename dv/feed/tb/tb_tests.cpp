@@ -83,6 +83,11 @@ int send_packet(Env& env, int line, int channel, uint64_t seq, uint16_t count, u
   return env.send(line, plan, at * kWireUnit);
 }
 
+void send_both(Env& env, int channel, uint64_t seq, uint16_t count, uint64_t gap) {
+  send_packet(env, 0, channel, seq, count);
+  send_packet(env, 1, channel, seq, count, env.cycle() + gap);
+}
+
 void settle(Env& env, uint64_t quiet, uint64_t limit) {
   env.run_until([&] { return env.lines_idle(); }, limit, "lines idle");
   uint64_t begin = env.cycle();

@@ -53,6 +53,8 @@ uint64_t record_at(Env& env, int channel, uint64_t seq, uint8_t type);
 
 // a data, heartbeat or end packet whose first beat goes no earlier than cycle at
 int send_packet(Env& env, int line, int channel, uint64_t seq, uint16_t count, uint64_t at = 0, bool retx = false);
+// the packet on line A now and on line B gap cycles later
+void send_both(Env& env, int channel, uint64_t seq, uint16_t count, uint64_t gap = 15);
 // lines idle, then no record beat for quiet cycles
 void settle(Env& env, uint64_t quiet = 200, uint64_t limit = 200000);
 uint64_t counter_now(Env& env, int k);
