@@ -124,8 +124,8 @@ bnt_iocb wires the units and holds the o_hp_active register.
      - rdreq valid, ready, entry, laddr, queue, more, rd_wait, rd_slot, rdd valid, entry,
        poison
      - RD_ONCE issue and RD_DATA arrival
-   * - bnt_rd to bnt_trk
-     - pin, unpin
+   * - bnt_rd to bnt_buf
+     - pin, unpin, slot
      - a read holds a committed line's data slot
    * - bnt_csr to bnt_axi_in
      - stash_en, win
@@ -193,8 +193,6 @@ change is made by one of the events below and is visible in the next cycle.
      - commit and post done
    * - unlinked
      - the chain's head has moved past the tracker
-   * - pinned
-     - a read holds the tracker's data slot
 
 A tracker is ready to commit when it holds ownership, has no upgrade outstanding, has its
 data written, is not committed, and its line is whole or will be written with byte enables:
@@ -274,14 +272,14 @@ cycle.
      - The chain's head has moved past these trackers.
    * - pin, unpin
      - bnt_rd
-     - bnt_trk
+     - bnt_buf
      - A read takes or lets go of a committed line's data slot.
    * - release
      - bnt_trk
      - bnt_buf
      - The tracker is freed, and its data slot and old-data slot (if old_vld) return to the
-       pool. Release needs posted, unlinked and not pinned. A pin in the same cycle keeps the
-       tracker.
+       pool. Release needs posted and unlinked, and never waits for a read. A data slot that
+       a read holds stays out of the pool until the read lets go of it.
 
 A home message is taken in its handshake cycle. bnt_req decodes the tag of a GRANT or
 GRANT_D combinationally into the grant event of that cycle, so a snoop handshaken in the same
@@ -347,8 +345,10 @@ needs an upgrade. The opcode follows these rules:
   old-data slot when the request is issued. Asking only after the data is written means every
   old-data slot belongs to a line that can finish without more W, so W and old data cannot
   hold each other's slots.
-* A covered line that holds ownership, is not starved and is not committed, and whose mask
-  turns out partial, sends OWN_D while it holds the line (upg).
+* A covered line that holds ownership, has no loss (losses = 0) and is not committed, and
+  whose mask turns out partial, sends OWN_D while it holds the line (upg). A line in that
+  state with a loss is marked be_only instead, so a second loss never falls during an
+  upgrade and every starved request is an OWN issued under the starvation rule.
 * A line that needs old data and cannot have an old-data slot requests OWN, or gives up its
   upgrade, once it is its chain's head. It is marked be_only.
 * A starved line requests only while it is its chain's head (o_head) and its data is written,
@@ -594,8 +594,15 @@ Slots are taken from one free pool under these rules:
   five slots are free, counting the three offers, so its pick never meets another offer's.
 * A read slot is taken when bnt_rd presents a line for RD_ONCE (o_rslot), and at most NUM_RD
   slots are held by reads. It is offered while more than OLD_SLOT_RESERVE + 2 slots are free.
-* Release returns a tracker's data slot and, if old_vld, its old-data slot. rfree returns a
-  read slot in the cycle after its line is read out for R.
+* Release returns a tracker's data slot and, if old_vld, its old-data slot. A data slot
+  pinned by a read at the release stays held, and returns when the read unpins it. rfree
+  returns a read slot in the cycle after its line is read out for R.
+
+A pin can only name the data slot of a committed, unposted tracker, which cannot be released
+in the pin's cycle or the next, so a pin never meets the release of its own slot. Every read
+entry holds at most one slot, a read slot or a pinned data slot, so reads hold at most NUM_RD
+slots of each kind. A pinned slot was a write's slot and is not taken from the pool, so pins
+never lower the free count that W, old data and read slots are offered against.
 
 Every write fills a whole slot and its byte mask, which is all ones for inbound data. A line
 that needs old data keeps its W data, with the mask, in its data slot and the GRANT_D data,
@@ -634,10 +641,14 @@ split into read lines for bnt_rd, in AR order.
 
 bnt_rd looks each line up on the CAM's request port. A hit on a committed, unposted tracker
 whose 64 bytes were all written by the device (full) is copied from the buffer, and the
-tracker is pinned until the copy is read. A hit on a committed, unposted tracker that does
+tracker's data slot is pinned until the copy is read. The pin holds the slot and not the
+tracker, so the tracker is released at its post as usual and a later write of the line never
+waits on R. Several entries can pin one slot, and the last of them to be read out unpins it. A hit on a committed, unposted tracker that does
 not hold the whole line waits until it posts. Every other line takes a read slot and a read
 entry and sends RD_ONCE. bnt_rd tells bnt_req which entries wait for RD_DATA (rd_wait) and
-where their slots are (rd_slot). Read data returns to bnt_axi_in in AR order on rdat, with
+where their slots are (rd_slot). bnt_req takes an RD_DATA only for an entry in rd_wait whose
+RD_ONCE has left the request output register in an earlier cycle, as it takes a grant only
+for a request handshaken in an earlier cycle. Read data returns to bnt_axi_in in AR order on rdat, with
 poison, and bnt_axi_in builds the R beats. A read takes a slot only after its same-ID wait
 ends, so reads never hold slots that older writes need.
 

@@ -66,7 +66,8 @@ Cycle t+n is n cycles after cycle t.
 Three events mark the progress of a write line. It commits when it takes its place in the
 order of its chain, which puts it into the commit queue and passes the ordering token on. It
 is posted when the home accepts its write-data message. Its tracker is released when it is
-posted and no read or chain still refers to it.
+posted and no chain still refers to it. A read that copies the line from the buffer holds the
+line's slot, not its tracker.
 
 Clock and reset
 ===============
@@ -342,8 +343,9 @@ is still active:
 A line that sends RD_ONCE holds a read slot, a buffer slot for its RD_DATA, from before its
 request until its data has been read out of the buffer for R, which follows AR order and can
 wait on RREADY. A write line holds a slot from the first W beat of its segment until its
-tracker is released, and a line that requests OWN_D holds a second slot for its old data
-from that request until the release. A read line becomes ready to send when it is found to
+tracker is released or, when reads copy the line, until the last of those copies has been
+read out for R, whichever comes later. A line that requests OWN_D holds a second slot for its
+old data from that request until the release. A read line becomes ready to send when it is found to
 need RD_ONCE, which for a line that waited for a partial line is after that line's post.
 Ready read lines that hold no read slot take slots in the order in which they became ready,
 so the n-th of them can take one while more than OLD_SLOT_RESERVE + 1 + n of the NUM_SLOT
@@ -594,13 +596,15 @@ The bridge sends requests under these rules:
   any earlier tracker of the same line has been released. When its segment has already been
   written with strobe holes by the time the request is sent (the request channel was held
   off, for example), it requests OWN_D as a line that is not covered does, and no upgrade
-  follows. A line that is not covered requests
-  OWN_D once its segment's W beats have been taken, and must first reserve an old-data slot.
+  follows. A line that is not covered requests OWN_D once its segment has been written into
+  the buffer, which is in the cycle after its last W beat unless inbound data takes the
+  buffer's write port, and must first reserve an old-data slot.
   Waiting for the data means that every old-data slot is held by a line that can finish
   without more W.
-* A covered line whose strobes turn out to leave holes, that holds ownership, is not starved
-  and is not committed, sends OWN_D while it holds the line (an upgrade). The home answers it
-  with GRANT_D.
+* A covered line whose strobes turn out to leave holes, that holds ownership, has never lost
+  it and is not committed, sends OWN_D while it holds the line (an upgrade). The home answers
+  it with GRANT_D. A line that has lost ownership does not upgrade and is written as WB with
+  byte enables.
 * A line that needs old data but cannot reserve an old-data slot while it is its chain's head
   requests OWN instead, or gives up its upgrade if it already holds the line. It is then
   written as WB with byte enables.
@@ -617,7 +621,10 @@ The bridge sends requests under these rules:
   above let it request. A read line waits from the first cycle in which it holds a read slot
   or can take one under the rules of Reads and R. A read line that can take no read slot
   does not wait in this sense, and trackers go on issuing, so that write requests never
-  depend on R beats, which the device may hold off until it has its B.
+  depend on R beats.
+
+The device may hold R beats off until it has the B of every write burst that it has issued.
+No B waits for an R beat.
 
 An OWN or OWN_D is outstanding from its handshake to the handshake of its GRANT or GRANT_D,
 and an RD_ONCE from its handshake to the handshake of its RD_DATA.
@@ -635,6 +642,11 @@ A tracker that has lost ownership twice is starved. From then on:
 * It commits in the cycle after its GRANT's handshake, and no snoop can stop that commit. A
   snoop of the line handshaken in the GRANT's cycle or in the cycle after is answered
   WB_PEND.
+
+Because only a line that has never lost ownership upgrades, a second loss never falls during
+an upgrade. A first loss during an upgrade leaves the upgrade's OWN_D as the re-request, and
+the line commits from its GRANT_D as a line that is not starved. The request that follows a
+second loss is always the starved OWN above.
 
 Snoops
 ------
@@ -790,7 +802,8 @@ at the line's commit, which comes no later than t0 + T with
 The bound assumes these figures of the bridge, which the design must meet:
 
 * A tracker that may request, with no other request waiting, has its request presented no
-  later than 2 cycles after the first cycle in which it may request.
+  later than 2 cycles after the first cycle in which it may request, and a newly allocated
+  tracker no later than 4 cycles after its allocation.
 * A ready head with no other line competing for the commit commits no later than 3 cycles
   after the handshake of its grant.
 * Commit selection passes over a ready head at most once for every other chain, plus at most
@@ -910,11 +923,18 @@ Where requests meet
    * - Snoop to a line that posted before the decision cycle
      - MISS.
    * - Snoop during an upgrade
-     - INV. The outstanding OWN_D serves as the re-request.
+     - INV. The outstanding OWN_D serves as the re-request. An upgrade presented in the
+       snoop's decision cycle is that outstanding OWN_D. Only a line that has never lost
+       ownership upgrades, so this is the line's first loss.
    * - Snoops while the response channel is held off
      - Queued in order until o_hp_snp_ready falls. None is lost or reordered.
-   * - Read of a committed line held by a read (pinned) and a snoop
-     - The snoop answers WB_PEND. The read only delays the tracker's release.
+   * - Read copying a committed line from the buffer, and a snoop of the line
+     - The snoop answers WB_PEND. The read delays neither the line's post nor its tracker's
+       release. It holds the line's slot until the copy is read out.
+   * - Read copying a committed line from the buffer, and a later write of the line
+     - The later write's tracker waits for the earlier tracker's release, which does not wait
+       for the read, so the later write never waits on R. The read returns the earlier
+       write's bytes.
    * - Two starved lines
      - One starved request per chain may be outstanding, so starved lines of different chains
        request in parallel. Two starved lines of one address are ordered as two segments of
@@ -1016,8 +1036,8 @@ write-data message (WR_STASH for a stashed line) is presented no later than 4 cy
 the handshake of the line's last W beat. The testbench can establish these conditions at the
 ports when every earlier line of the chain has posted, the line's grant was handshaken before
 its last W beat, every other line granted before its last W beat has posted by then, no GRANT
-or GRANT_D of another line is handshaken in the cycle of its last W beat, and no snoop of the
-line is handshaken between its grant and its write-data message.
+or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last W beat, and
+no snoop of the line is handshaken between its grant and its write-data message.
 
 Errors
 ======
@@ -1045,7 +1065,8 @@ keeps the line's stored poison.
 
 A GRANT, GRANT_D or RD_DATA whose tag is not waiting for that message is dropped. A GRANT is
 waiting only for a tracker with an OWN outstanding, a GRANT_D only for a tracker with an OWN_D
-outstanding, and an RD_DATA only for a read entry with an RD_ONCE outstanding. A dropped
+outstanding, and an RD_DATA only for a read entry with an RD_ONCE outstanding. A GRANT,
+GRANT_D or RD_DATA handshaken in the cycle of its request's handshake is dropped. A dropped
 message changes no tracker or read. It sets its cause bit in PERR_STATUS, records its tag in
 PERR_STATUS.TAG, sets IRQ_STATUS.PERR and increments the PERR counter. When both channels drop
 a message in one cycle, both cause bits are set, the tag of the read-data channel's message is
@@ -1197,11 +1218,12 @@ parameters of the build, and its reset value above is that of the default size. 
 and NCHAIN = 2 it reads 0x10020004.
 
 CTRL.STASH_EN enables stashing, as described under AWUSER and WUSER. Writing 1 to CTRL.CNT_CLR
-clears every counter and the held high word. CNT_CLR reads 0. A counter event in the cycle of
-the clear is not counted.
+clears every counter and the held high word. CNT_CLR reads 0. Whether a counter event in the
+cycle of the clear is counted is free.
 
-IRQ_STATUS bits are set by their events and cleared by writing 1. When an event and a clear
-of the same bit fall in one cycle, the bit stays set. o_irq is a register that follows the
+IRQ_STATUS bits are set by their events and cleared by writing 1. When an event and a write of
+1 to its IRQ_STATUS or PERR_STATUS bit fall in one cycle, the bit stays set. A write of 1 in
+the cycle after the event may leave it set. o_irq is a register that follows the
 OR of IRQ_STATUS AND IRQ_ENABLE one cycle later.
 
 .. list-table:: Interrupt causes
