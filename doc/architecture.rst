@@ -166,7 +166,7 @@ change is made by one of the events below and is visible in the next cycle.
      - ownership, IDLE, PEND (request outstanding) or HELD
    * - need_d
      - the line needs old data. Set at allocation when not covered, or at data_done when
-       covered, the mask is partial and the tracker is not starved.
+       covered, the mask is partial and the tracker has never lost ownership.
    * - upg
      - an upgrade OWN_D is outstanding while the tracker holds the line
    * - old_vld, old_slot
@@ -178,7 +178,8 @@ change is made by one of the events below and is visible in the next cycle.
    * - full
      - the segment's byte mask is all ones
    * - be_only
-     - the line will be written as WB with byte enables
+     - the line will be written as WB with byte enables. Set by the beonly event, or at
+       data_done when covered, the mask is partial and the tracker has lost ownership.
    * - wpoison
      - a W beat of the segment was poisoned
    * - opoison
@@ -340,15 +341,18 @@ snoop response handshake, and either holds no ownership and has no request outst
 needs an upgrade. The opcode follows these rules:
 
 * A covered line requests OWN, unless its segment is already written with a partial mask
-  when the request is issued, in which case it requests OWN_D as below.
+  when the request is issued and it has no loss (need_d), in which case it requests OWN_D as
+  below.
 * A line that is not covered requests OWN_D once its segment data is written, and reserves an
   old-data slot when the request is issued. Asking only after the data is written means every
   old-data slot belongs to a line that can finish without more W, so W and old data cannot
   hold each other's slots.
 * A covered line that holds ownership, has no loss (losses = 0) and is not committed, and
-  whose mask turns out partial, sends OWN_D while it holds the line (upg). A line in that
-  state with a loss is marked be_only instead, so a second loss never falls during an
-  upgrade and every starved request is an OWN issued under the starvation rule.
+  whose mask turns out partial, sends OWN_D while it holds the line (upg). A covered line
+  whose segment is written with a partial mask after a loss is marked be_only at data_done,
+  before its grant, so it requests OWN and is ready at its grant. A second loss therefore
+  never falls during an upgrade, and every starved request is an OWN issued under the
+  starvation rule.
 * A line that needs old data and cannot have an old-data slot requests OWN, or gives up its
   upgrade, once it is its chain's head. It is marked be_only.
 * A starved line requests only while it is its chain's head (o_head) and its data is written,

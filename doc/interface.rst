@@ -351,7 +351,9 @@ Ready read lines that hold no read slot take slots in the order in which they be
 so the n-th of them can take one while more than OLD_SLOT_RESERVE + 1 + n of the NUM_SLOT
 slots are free and fewer than NUM_RD + 1 - n read slots are held.
 
-At most NUM_RD read lines are in flight to the home at once. R beats are returned in AR
+A read line holds one of NUM_RD read entries from its split until its data has been read out
+of the buffer for R, whether it is copied or sent as RD_ONCE, so at most NUM_RD read lines are
+in flight to the home at once. R beats are returned in AR
 order across all IDs, one R burst at a time. An R burst has one beat for every AR beat, with
 RID equal to ARID and RLAST on its last beat. Every beat carries the whole line of its address
 on o_rdata. RRESP is SLVERR on every beat of a poisoned line and OKAY otherwise. A line is
@@ -595,16 +597,17 @@ The bridge sends requests under these rules:
 * A write line whose segment is covered requests OWN as soon as its tracker is allocated and
   any earlier tracker of the same line has been released. When its segment has already been
   written with strobe holes by the time the request is sent (the request channel was held
-  off, for example), it requests OWN_D as a line that is not covered does, and no upgrade
-  follows. A line that is not covered requests OWN_D once its segment has been written into
+  off, for example) and it has never lost ownership, it requests OWN_D as a line that is not
+  covered does, and no upgrade follows. A line that is not covered requests OWN_D once its segment has been written into
   the buffer, which is in the cycle after its last W beat unless inbound data takes the
   buffer's write port, and must first reserve an old-data slot.
   Waiting for the data means that every old-data slot is held by a line that can finish
   without more W.
 * A covered line whose strobes turn out to leave holes, that holds ownership, has never lost
   it and is not committed, sends OWN_D while it holds the line (an upgrade). The home answers
-  it with GRANT_D. A line that has lost ownership does not upgrade and is written as WB with
-  byte enables.
+  it with GRANT_D. A covered line whose segment is written with strobe holes after it has
+  lost ownership neither upgrades nor requests OWN_D. It requests OWN and is written as WB
+  with byte enables.
 * A line that needs old data but cannot reserve an old-data slot while it is its chain's head
   requests OWN instead, or gives up its upgrade if it already holds the line. It is then
   written as WB with byte enables.
@@ -612,7 +615,9 @@ The bridge sends requests under these rules:
   ownership. The one exception is an upgrade, where the tracker that holds the line also has
   its OWN_D outstanding.
 * A tracker that lost ownership to a snoop sends its next request only after the handshake of
-  its INV or INV_DATA response, in a later cycle.
+  its INV or INV_DATA response, in a later cycle. The one exception is an upgrade OWN_D
+  presented no later than the snoop's decision cycle, which is that next request. An upgrade
+  that would first be presented after the decision cycle is not sent.
 * A read line sends RD_ONCE under the rules of Reads and R. An RD_ONCE may be outstanding for a
   line that a tracker holds or requests.
 * Requests are issued fairly. While a tracker or read line waits to issue a request, every
@@ -718,7 +723,8 @@ rules, and the bridge's correctness depends on them:
   the bridge.
 * The home accepts snoop responses and write data within a bounded time that never depends
   on the request channel.
-* Every request of the bridge is granted or answered within a bounded time.
+* Every request of the bridge is granted or answered within a bounded time, and no earlier
+  than the cycle after the request's handshake.
 
 While o_hp_active is low, the home completes the bridge's writes that it has already
 accepted, drops every other transaction in flight with the bridge, clears the bridge from its
@@ -923,9 +929,10 @@ Where requests meet
    * - Snoop to a line that posted before the decision cycle
      - MISS.
    * - Snoop during an upgrade
-     - INV. The outstanding OWN_D serves as the re-request. An upgrade presented in the
-       snoop's decision cycle is that outstanding OWN_D. Only a line that has never lost
-       ownership upgrades, so this is the line's first loss.
+     - INV. The outstanding OWN_D serves as the re-request. An upgrade presented no later
+       than the snoop's decision cycle is that outstanding OWN_D, and one not presented by
+       then is not sent. Only a line that has never lost ownership upgrades, so this is the
+       line's first loss.
    * - Snoops while the response channel is held off
      - Queued in order until o_hp_snp_ready falls. None is lost or reordered.
    * - Read copying a committed line from the buffer, and a snoop of the line
@@ -1067,7 +1074,7 @@ A GRANT, GRANT_D or RD_DATA whose tag is not waiting for that message is dropped
 waiting only for a tracker with an OWN outstanding, a GRANT_D only for a tracker with an OWN_D
 outstanding, and an RD_DATA only for a read entry with an RD_ONCE outstanding. A GRANT,
 GRANT_D or RD_DATA handshaken in the cycle of its request's handshake is dropped. A dropped
-message changes no tracker or read. It sets its cause bit in PERR_STATUS, records its tag in
+message changes no tracker or read and writes nothing into the buffer. It sets its cause bit in PERR_STATUS, records its tag in
 PERR_STATUS.TAG, sets IRQ_STATUS.PERR and increments the PERR counter. When both channels drop
 a message in one cycle, both cause bits are set, the tag of the read-data channel's message is
 recorded, and the counter increments by one.
