@@ -139,11 +139,11 @@ Each line carries at most 100 Gb/s at the wire. A frame of F bytes, as presented
 removed, takes F + 24 bytes of wire time with its FCS, preamble and inter-frame gap, which is
 (F + 24) x 0.034 cycles at 425 MHz (0.034 = 8 x 425 / 100,000). For any two frames i < j of a
 line, the first beat of frame j is presented at least floor(W) cycles after the first beat of
-frame i, where W is the sum of (F_m + 24) x 0.034 over the frames i <= m < j. Every frame has
-at least 60 bytes, which take (60 + 24) x 0.034 = 2.86 cycles, and a 1,500-byte IPv4 packet
-with a tag, 1,518 bytes, takes 52.4 cycles. The beats of a frame may be separated by cycles
-with tvalid low. A line that breaks the contract can lose frames at admission, and each such
-loss is counted.
+frame i, where W is the sum of (F_m + 24) x 0.034 over the frames i <= m < j. A frame shorter
+than 60 bytes takes the wire time of 60 bytes, (60 + 24) x 0.034 = 2.86 cycles, and is checked
+like any other. A 1,500-byte IPv4 packet with a tag, 1,518 bytes, takes 52.4 cycles. The beats
+of a frame may be separated by cycles with tvalid low. A line that breaks the contract can lose
+frames at admission, and each such loss is counted.
 
 Frames
 ======
@@ -727,6 +727,10 @@ Where requests meet
        record.
    * - Both lines deliver the end packet
      - Each is counted as CONTROL. The end stored is the S of the first one decided.
+   * - A channel reaches ENDED while a frame of it is on its way
+     - The frame is decided as after the end (DUPLICATE or CONTROL) or counted ERR_CHANNEL,
+       which one is free. A frame whose first beat comes in the cycle of the end record's
+       header beat or later is ERR_CHANNEL.
    * - A retransmission arrives after its gap was reported
      - N <= E, so it is dropped as a duplicate.
    * - A retransmission and a line's copy fill the same gap
@@ -746,6 +750,9 @@ Where requests meet
    * - A waiting request's gap is filled, or its channel is turned off, before it is sent
      - The request is still sent. Its answers are dropped as duplicates, or as ERR_CHANNEL
        once the channel is off.
+   * - CH_CTRL.RETX is cleared while the channel runs
+     - A gap decided within 8 cycles of the write may still send a request, and a request
+       already waiting is sent.
    * - Several channels have requests waiting
      - One request frame at a time, in round robin over the channels.
    * - The hold store is full
