@@ -610,15 +610,13 @@ begin
 
   -- loss
   if op = SR_INV | op = SR_INV_DATA then
-    assert !trk[m].sreq "starved grant lost";
+    assert trk[m].losses < 2 "third loss of ownership";
     trk[m].own := (trk[m].upg ? OWN_PEND : OWN_IDLE);
     trk[m].upg := false;
     trk[m].old_here := false;
     undefine trk[m].old;
-    if trk[m].losses < 2 then trk[m].losses := trk[m].losses + 1; end;
-    if trk[m].losses = 2 then
-      trk[m].starved := true;
-    end;
+    trk[m].losses := trk[m].losses + 1;
+    trk[m].starved := trk[m].losses = 2;
     trk[m].rereq_wait := true;
   end;
 end;

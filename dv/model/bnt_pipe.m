@@ -577,11 +577,11 @@ begin
   end;
 
   if loss < NTRK then
-    assert !trk[loss].sreq "starved grant lost";
+    assert trk[loss].losses < 2 "third loss of ownership";
     trk[loss].own := OWN_IDLE;
     trk[loss].old_here := false;
     undefine trk[loss].oval;
-    if trk[loss].losses < 2 then trk[loss].losses := trk[loss].losses + 1; end;
+    trk[loss].losses := trk[loss].losses + 1;
     trk[loss].starved := trk[loss].losses = 2;
     trk[loss].rereq_wait := true;
   end;
