@@ -18,13 +18,15 @@ properties:
   and a merged line still holds the old data of its grant when the commit
   queue reads it.
 - A starved line is written with its byte enables unless its strobes are all
-  set, so it is never merged.
+  set, so it is never merged. In the message model a starved line also holds
+  no old data, and a second loss never falls during an upgrade.
 - A strict line reaches the home only after every earlier line of its chain.
 - Every bridge write can still post from every reachable state (rumur
   ``liveness``, which is checked as "a state where it holds is reachable"),
   a deadlock check (``--deadlock-detection stuck``), and a bounded-progress
-  assertion that the grant of a starved request is never lost, so a tracker
-  loses ownership at most three times.
+  assertion that a tracker loses ownership at most twice. It is made at every
+  loss, whatever request the lost grant answered, so it also shows that the
+  grant of a starved request is never lost.
 
 A message that the receiving state does not expect is an assertion failure.
 
@@ -40,25 +42,32 @@ Running
 
 ``make model`` (``make -C dv/model``) generates C with rumur, compiles it
 with ``gcc -O2 -mcx16`` into ``build/model`` (``BUILD`` overrides the build
-folder), runs the three verifiers (``bnt_msg``, ``bnt_msg_noreset``, which is
-generated from ``bnt_msg.m``, and ``bnt_pipe``) and fails when one reports an
-error or a deadlock, or runs past five minutes (``TIME_LIMIT``). It prints the
-state count and run time of each model. The models are not part of CI.
+folder), runs the verifiers and fails when one reports an error or a
+deadlock, or runs past five minutes (``TIME_LIMIT``). The bridge's verifiers
+are ``bnt_msg``, ``bnt_msg_noreset``, which is generated from ``bnt_msg.m``,
+and ``bnt_pipe``. The feed handler's and the risk gate's models run in the
+same target and are described in their own model documents. ``THREADS`` sets
+the verifiers' thread count, and its default of 0 takes every hardware thread
+of the machine that generates the C. The target prints the state count and
+run time of each model. The models are not part of CI.
 
-.. table:: Results of make model (8 threads, shared machine at a load average
-           of 6 to 13)
+.. table:: Results of make -C dv/model THREADS=3 (rumur 2025.02.02, shared
+           machine at a load average of 9 to 16)
 
    ===============  ==========  ======  ======
    model            states      time    result
    ===============  ==========  ======  ======
-   bnt_msg          8,296,199   56 s    pass
-   bnt_msg_noreset  8,280,962   187 s   pass
-   bnt_pipe         458,998     142 s   pass
+   bnt_msg          7,367,777   164 s   pass
+   bnt_msg_noreset  7,352,540   295 s   pass
+   bnt_pipe         458,998     220 s   pass
    ===============  ==========  ======  ======
 
-Most of the time goes into the liveness pass, which is single-threaded. At a
-load average above about 20 on the 8 cores the pass runs past the limit, so
-the target is run on a quiet machine.
+The same run passed the feed handler's and the risk gate's four models. Most
+of the time of bnt_msg_noreset and bnt_pipe goes into the liveness pass, which
+is single-threaded. bnt_msg_noreset finished 5 s inside the limit, and in
+242 s when run again alone (``MODELS=bnt_msg_noreset``) at a similar load.
+On a busier machine it can run past the limit, and the target is then run
+with more threads or on a quieter machine.
 
 Message model
 -------------
@@ -87,13 +96,16 @@ after the WB_PEND). A snoop of the agent is atomic.
 
 The bridge issues OWN for a covered line as soon as it is allocated and its
 predecessor has released (SR5 and DR1), OWN_D otherwise, and the upgrade OWN_D of DR5.
-An old-data slot can be missing at any issue. A tracker that is not its
-chain's head then waits, and a head falls back to OWN (or gives up the
-upgrade) and is written with byte enables. After a loss it re-requests once
-the home has accepted its snoop response. After two losses it follows DR4. A
-snoop is answered from the tracker table, and the commit and post steps follow
-the architecture. A line that needs old data is ready once it holds the
-GRANT_D data, and the commit queue merges it as it reads the line.
+Only a line that has never lost ownership upgrades. A covered line with a
+loss that holds the line with strobe holes and no old data is marked be_only
+instead, and is written as WB with its byte enables. An old-data slot can be
+missing at any issue. A tracker that is not its chain's head then waits, and
+a head falls back to OWN (or gives up the upgrade) and is written with byte
+enables. After a loss it re-requests once the home has accepted its snoop
+response. After two losses it follows DR4. A snoop is answered from the
+tracker table, and the commit and post steps follow the architecture. A line
+that needs old data is ready once it holds the GRANT_D data, and the commit
+queue merges it as it reads the line.
 
 A bridge reset can happen once, at any step. The bridge's queues and trackers
 are cleared, the home drops its messages to the bridge and parked requests,
@@ -114,9 +126,17 @@ Decisions made for the message model:
   answers MISS. The home accepts a MISS only when it has accepted the
   bridge's write during the snoop or the directory does not name the bridge.
 - A loss while the upgrade OWN_D is outstanding leaves the tracker pending,
-  and the GRANT_D that follows is accepted in that state. A tracker that becomes
-  starved while such a request is outstanding can lose that grant once more,
-  so the progress assertion covers only grants of requests sent while starved.
+  and the GRANT_D that follows is accepted in that state. That loss is always
+  the tracker's first, because a line with a loss does not upgrade. The
+  progress assertion therefore covers every grant, and a separate assertion
+  names a second loss during an upgrade.
+- A line with a loss is marked be_only by a step of its own, enabled once it
+  holds the line with its data written, strobe holes and no old data. A snoop
+  can take the line between that point and the mark. Unlike the upgrade, the
+  mark waits for neither an old-data slot nor room in the request queue.
+- A covered line with a loss whose data is written before it re-requests
+  sends OWN_D as a line that is not covered does. This is not an upgrade, and
+  a snoop while it is outstanding finds the tracker pending and answers MISS.
 - A tracker is released when its write is accepted (unlink and pin are not
   modelled), which also ends its successor's wait.
 - The commit queue entry takes its merged bit at the commit. The old data is
@@ -220,16 +240,24 @@ segments of one line and a line 0 segment behind a line 1 segment are left
 out. With segment 2 on either line the model had 840,834 states, and its
 liveness pass ran past the five-minute limit.
 
+Because the pipeline model has no upgrade, the rule that only a line with no
+loss upgrades is checked only at the atomic steps of the message model. An
+upgrade presented in a snoop's decision cycle, the mark that replaces the
+upgrade after a loss, and the cycle in which that mark is made are checked by
+neither model.
+
 Findings
 --------
 
 Neither model found an ownership, data, order or progress violation under
-the rules of the architecture, with the fixes of the design review and the
-merge on the commit queue's read. Each of the rules below was removed in turn
+the rules of the architecture, with the fixes of the design review, the
+merge on the commit queue's read and the rule that only a line that has never
+lost ownership upgrades. Each of the rules below was removed in turn
 from a copy of a model, and the counterexample it gave is kept as a case in
 ``dv/tests/cases``. The directed test of a case is the harness test of the same name with the prefix ``t_``,
 except for model_starved_not_merged, which t_merge_starved_upgrade runs, and
-model_snoop_before_old_read, which t_model_loss_then_commit runs.
+model_snoop_before_old_read, which t_model_loss_then_commit runs. The harness
+has no test for model_third_loss.
 
 .. table:: Rules shown to be needed
 
@@ -241,7 +269,8 @@ model_snoop_before_old_read, which t_model_loss_then_commit runs.
    loss clears old_here                        both    model_merge_cleared_by_loss
    starved grant commits in its grant cycle    msg     model_starved_commit
    WB_PEND in a starved line's commit cycle    pipe    model_starved_commit
-   a starved line is not merged                msg     model_starved_not_merged
+   starved line not merged (earlier rule)      msg     model_starved_not_merged
+   upgrade only with no loss                   msg     model_third_loss
    commit block in the snoop decision cycle    pipe    model_snoop_blocks_commit
    live cready at commit (SR2)                 pipe    model_loss_then_commit
    forwarding of the allocation in stage 2     pipe    model_same_line_back_to_back
@@ -255,17 +284,26 @@ to OWN for want of an old-data slot and is granted with GRANT while it still
 holds the old data of the lost grant. In the pipeline model every re-request
 is OWN_D or a starved OWN, so only the invariant on held old data fails.
 
-The starved term of the merged bit matters only in the message model, where a
-line can become starved during its upgrade and then take a GRANT_D. In the
-pipeline model a starved line never holds old data, because the loss cleared
-it and a starved line requests OWN (found by reading the model, not by a
-run).
+Under the earlier upgrade rule a covered line with one loss could upgrade. In
+the message model, with the progress assertion made at every loss, such a
+line was starved by a snoop during its upgrade, took the GRANT_D of the
+upgrade on the ordinary commit path, and answered the next snoop with
+INV_DATA, a third loss (19 steps, case model_third_loss). With that rule put
+back into the current model, the assertion on a second loss during an upgrade
+fails first (729,950 states, 14 steps).
+
+A starved line now holds no old data in either model, because the second loss
+clears it and the starved request is OWN. The message model checks this as an
+invariant, and in the pipeline model it was found by reading the model. With the starved term removed from the merged bit, the message
+model found no failure (7,367,777 states), so the term is kept in the
+models only to follow the architecture. The case model_starved_not_merged was
+found under the earlier rule, and in its step 3 the line is now marked
+be_only instead of sending the upgrade.
 
 In the pipeline model the starved line commits in the cycle after its grant.
 A snoop handshaken in the grant's cycle decides in that commit cycle, and
 with the WB_PEND answer removed it answered INV and took the line away from
-the starved request (the model's assertion that a starved grant is never
-lost).
+the starved request, a third loss.
 
 A committed line that answered a snoop with INV_DATA lost old_here before the
 commit queue read the old-data slot. The snoop was handshaken in the cycle

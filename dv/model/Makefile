@@ -5,7 +5,8 @@ BUILD ?= $(abspath $(MODEL_DIR)/../../build)
 OUT := $(BUILD)/model
 
 RUMUR ?= rumur
-RUMUR_FLAGS := --deadlock-detection stuck
+THREADS ?= 0
+RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CC := gcc
 CFLAGS := -O2 -mcx16
 TIME_LIMIT ?= 300

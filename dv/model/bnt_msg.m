@@ -515,7 +515,7 @@ end;
 rule "upgrade"
   trk[t].phase = P_ACT & trk[t].own = OWN_HELD & !trk[t].upg & covered(t) &
   trk[t].data_done & trk[t].need_d & !trk[t].old_here & !trk[t].be_only &
-  !trk[t].starved & !trk[t].committed & req_q.cnt < QDEPTH &
+  trk[t].losses = 0 & !trk[t].committed & req_q.cnt < QDEPTH &
   (slot | is_head(t))
 ==>
 begin
@@ -527,6 +527,17 @@ begin
   end;
 end;
 endruleset;
+
+-- a line that has lost ownership never upgrades, so a second loss cannot fall during an
+-- upgrade and leave the line starved with an OWN_D outstanding
+rule "no upgrade after a loss"
+  trk[t].phase = P_ACT & trk[t].own = OWN_HELD & !trk[t].upg & covered(t) &
+  trk[t].data_done & trk[t].need_d & !trk[t].old_here & !trk[t].be_only &
+  trk[t].losses > 0 & !trk[t].committed
+==>
+begin
+  trk[t].be_only := true;
+end;
 
 -- bridge: commit
 
@@ -611,6 +622,7 @@ begin
   -- loss
   if op = SR_INV | op = SR_INV_DATA then
     assert trk[m].losses < 2 "third loss of ownership";
+    assert !(trk[m].upg & trk[m].losses = 1) "second loss during an upgrade";
     trk[m].own := (trk[m].upg ? OWN_PEND : OWN_IDLE);
     trk[m].upg := false;
     trk[m].old_here := false;
@@ -754,6 +766,11 @@ invariant "granted old data is current"
   forall t: trk_id do
     (trk[t].phase = P_ACT & trk[t].own = OWN_HELD & trk[t].old_here & !trk[t].committed) ->
     trk[t].old = cur[trk[t].line]
+  end;
+
+invariant "starved line holds no old data"
+  forall t: trk_id do
+    (trk[t].phase = P_ACT & trk[t].starved) -> !trk[t].old_here
   end;
 
 -- a reset is enabled from every state until it happens and drops every write, so the
