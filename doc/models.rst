@@ -96,9 +96,9 @@ after the WB_PEND). A snoop of the agent is atomic.
 
 The bridge issues OWN for a covered line as soon as it is allocated and its
 predecessor has released (SR5 and DR1), OWN_D otherwise, and the upgrade OWN_D of DR5.
-Only a line that has never lost ownership upgrades. A covered line with a
-loss that holds the line with strobe holes and no old data is marked be_only
-instead, and is written as WB with its byte enables. An old-data slot can be
+Only a line that has never lost ownership upgrades. A covered line whose
+data is written with strobe holes after a loss is marked be_only as the data
+is written, and is written as WB with its byte enables. An old-data slot can be
 missing at any issue. A tracker that is not its chain's head then waits, and
 a head falls back to OWN (or gives up the upgrade) and is written with byte
 enables. After a loss it re-requests once the home has accepted its snoop
@@ -130,13 +130,10 @@ Decisions made for the message model:
   the tracker's first, because a line with a loss does not upgrade. The
   progress assertion therefore covers every grant, and a separate assertion
   names a second loss during an upgrade.
-- A line with a loss is marked be_only by a step of its own, enabled once it
-  holds the line with its data written, strobe holes and no old data. A snoop
-  can take the line between that point and the mark. Unlike the upgrade, the
-  mark waits for neither an old-data slot nor room in the request queue.
-- A covered line with a loss whose data is written before it re-requests
-  sends OWN_D as a line that is not covered does. This is not an upgrade, and
-  a snoop while it is outstanding finds the tracker pending and answers MISS.
+- need_d and be_only are decided in the step that writes the data, from the
+  tracker's losses in that step. A covered line with strobe holes takes need_d
+  with no loss and be_only with one, so a line with a loss requests OWN and
+  never sends an OWN_D of its own.
 - A tracker is released when its write is accepted (unlink and pin are not
   modelled), which also ends its successor's wait.
 - The commit queue entry takes its merged bit at the commit. The old data is
@@ -242,9 +239,8 @@ liveness pass ran past the five-minute limit.
 
 Because the pipeline model has no upgrade, the rule that only a line with no
 loss upgrades is checked only at the atomic steps of the message model. An
-upgrade presented in a snoop's decision cycle, the mark that replaces the
-upgrade after a loss, and the cycle in which that mark is made are checked by
-neither model.
+upgrade presented in a snoop's decision cycle, and a data write in the cycle
+of a loss, are checked by neither model.
 
 Findings
 --------
@@ -297,8 +293,8 @@ clears it and the starved request is OWN. The message model checks this as an
 invariant, and in the pipeline model it was found by reading the model. With the starved term removed from the merged bit, the message
 model found no failure (7,367,777 states), so the term is kept in the
 models only to follow the architecture. The case model_starved_not_merged was
-found under the earlier rule, and in its step 3 the line is now marked
-be_only instead of sending the upgrade.
+found under the earlier rule. Under the present one its line is marked
+be_only as its data is written after the loss, and sends no upgrade.
 
 In the pipeline model the starved line commits in the cycle after its grant.
 A snoop handshaken in the grant's cycle decides in that commit cycle, and

@@ -481,8 +481,13 @@ rule "data done"
 begin
   trk[t].data_done := true;
   trk[t].full := trk[t].kind = K_FULL;
-  if covered(t) & !trk[t].full & !trk[t].starved then
-    trk[t].need_d := true;
+  -- a line with a loss is written with byte enables rather than merged, so it never upgrades
+  if covered(t) & !trk[t].full then
+    if trk[t].losses = 0 then
+      trk[t].need_d := true;
+    else
+      trk[t].be_only := true;
+    end;
   end;
 end;
 
@@ -527,17 +532,6 @@ begin
   end;
 end;
 endruleset;
-
--- a line that has lost ownership never upgrades, so a second loss cannot fall during an
--- upgrade and leave the line starved with an OWN_D outstanding
-rule "no upgrade after a loss"
-  trk[t].phase = P_ACT & trk[t].own = OWN_HELD & !trk[t].upg & covered(t) &
-  trk[t].data_done & trk[t].need_d & !trk[t].old_here & !trk[t].be_only &
-  trk[t].losses > 0 & !trk[t].committed
-==>
-begin
-  trk[t].be_only := true;
-end;
 
 -- bridge: commit
 
