@@ -242,10 +242,10 @@ TB_TEST(t_dr11, 800000) {
   double rate = static_cast<double>(lines) /
                 static_cast<double>(env.home.stats().last_post_cycle - env.axi.first_aw_cycle() + 1);
   settle(env);
-  // each of these lines takes three writes of the one buffer write port (W, old data, merge),
-  // so the port allows 1/3 line a cycle; trackers must not be the bound (DR11), so expect
+  // each of these lines takes two writes of the one buffer write port (W and old data), so
+  // the port allows half a line a cycle; trackers must not be the bound (DR11), so expect
   // at least 90 percent of that
-  expect(env, rate >= 0.30, "partial lines at %.3f lines/cycle, below 0.30 (90%% of the write-port bound)", rate);
+  expect(env, rate >= 0.45, "partial lines at %.3f lines/cycle, below 0.45 (90%% of the write-port bound)", rate);
   note(env, "%.3f partial lines/cycle over %llu lines", rate, static_cast<unsigned long long>(lines));
 }
 
