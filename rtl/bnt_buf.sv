@@ -58,6 +58,11 @@ module bnt_buf
   localparam logic [RCNT_W-1:0] RD_MAX = RCNT_W'(NUM_RD);
   localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
 
+  // partial segments written back to back before pacing
+  localparam int PARTIAL_BURST = 16;
+  localparam int PACE_CNT_W = $clog2(PARTIAL_BURST + 2);
+  localparam logic [PACE_CNT_W-1:0] PACE_MAX = PACE_CNT_W'(PARTIAL_BURST);
+
   // W leaves OLD_SLOT_RESERVE slots for old data, so lines that hold their data can always
   // take an old-data slot, and reads leave two slots more. The count includes the offers.
   // The offers load the lowest, the second and the highest free slot, so the old-data offer
@@ -286,9 +291,43 @@ module bnt_buf
   end
 
   // write port arbitration
-  assign o_wseg_ready = !i_ind_valid;
+  // Every partial segment brings its old data onto this port later. A long run of them is
+  // paced to one segment every second cycle, because its grants would otherwise return as a
+  // run that holds W off while their lines queue for the commit queue's two reads, holding
+  // two slots each, until W stalls for slots.
+  logic                  wseg_partial;
+  logic                  pace_wr;
+  logic [PACE_CNT_W-1:0] pace_debt_r;
+  logic [PACE_CNT_W-1:0] pace_debt_nxt;
+  logic                  pace_hold_r;
+
+  assign wseg_partial = !(&i_wseg_mask);
+  assign o_wseg_ready = !i_ind_valid && !(wseg_partial && pace_hold_r);
   assign wseg_wr = i_wseg_valid && o_wseg_ready;
   assign wr_en = i_ind_valid || wseg_wr;
+
+  // pace debt, two a partial segment and one off a cycle
+  assign pace_wr = wseg_wr && wseg_partial;
+
+  always_comb begin
+    pace_debt_nxt = pace_debt_r;
+    if (pace_debt_r != '0) begin
+      pace_debt_nxt = pace_debt_r - 1'b1;
+    end
+    if (pace_wr) begin
+      pace_debt_nxt = pace_debt_nxt + PACE_CNT_W'(2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pace_debt_r <= '0;
+      pace_hold_r <= 1'b0;
+    end else begin
+      pace_debt_r <= pace_debt_nxt;
+      pace_hold_r <= (pace_debt_nxt > PACE_MAX);
+    end
+  end
 
   // every write is a whole slot, so the byte enables stay set and the mask is always written
   assign wr_slot = i_ind_valid ? i_ind_slot : i_wseg_slot;
@@ -470,5 +509,18 @@ module bnt_buf
   ));
   a_age_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_age_r <= AGE_MAX);
+
+  // pacing of partial segments
+  a_pace_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pace_hold_r == (pace_debt_r > PACE_MAX));
+  a_pace_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pace_debt_r <= PACE_MAX + 1'b1);
+  a_pace_partial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pace_wr |-> pace_debt_r <= PACE_MAX);
+  a_pace_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pace_hold_r |=> !pace_hold_r);
+  a_pace_full_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wseg_valid && !wseg_partial |-> o_wseg_ready == !i_ind_valid);
 
 endmodule
