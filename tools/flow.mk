@@ -17,14 +17,16 @@ ELAB = gatesyn lint --top $(or $(2),$(TOP)) --rules chip --no-latches \
 	$(addprefix -G ,$(1)) -f $(or $(3),$(RTL_F))
 
 # synthesis and timing of a block: $(1) top, $(2) file list, $(3) macro libraries, $(4) output
-# folder; the summary goes to stdout and the reports to the output folder
-SYNTH_BLOCK = mkdir -p $(4) && \
+# folder; the summary goes to stdout and the reports to the output folder. The summary of a run
+# that synth.tcl failed after writing it, as on an untimed reset, is printed before the failure.
+SYNTH_BLOCK = mkdir -p $(4) && rm -f $(4)/summary.txt && \
+	status=0; \
 	gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(SDC) -reset $(RESET) \
 	  -out $(4) -threads $(NPROC) $(foreach p,$(DONT_USE),-dont_use '$(p)') \
-	  $(addprefix -lib ,$(CELL_LIBS) $(3)) > $(4)/synth.log 2>&1 \
-	  || { tail -20 $(4)/synth.log; exit 1; }; \
-	cat $(4)/summary.txt; \
-	grep -h 'FLOW-040' $(4)/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /'; \
+	  $(addprefix -lib ,$(CELL_LIBS) $(3)) > $(4)/synth.log 2>&1 || status=1; \
+	if [ -f $(4)/summary.txt ]; then cat $(4)/summary.txt; fi; \
+	grep -h 'FLOW-040' $(4)/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /' || true; \
+	if [ $$status -ne 0 ]; then tail -20 $(4)/synth.log; exit 1; fi; \
 	if grep -q 'SDC-002' $(4)/synth.log; then \
 	  grep 'SDC-002' $(4)/synth.log; echo "error: a constraint was not applied" >&2; exit 1; \
 	fi

@@ -9,7 +9,7 @@ foreach {key value} $argv {
     default { error "unknown option $key" }
   }
 }
-foreach key {-top -f -sdc} {
+foreach key {-top -f -sdc -reset} {
   if {[dict get $opt $key] eq ""} { error "missing option $key" }
 }
 if {![llength $libs]} { error "no -lib given" }
@@ -31,7 +31,8 @@ close $list
 foreach lib $libs { read_liberty $lib }
 if {[llength $dont_use]} { set_dont_use $dont_use }
 set_thread_count [dict get $opt -threads]
-if {[dict get $opt -reset] ne ""} { set_reset_inputs [dict get $opt -reset] }
+set reset [dict get $opt -reset]
+set_reset_inputs $reset
 read_rtl -top [dict get $opt -top] {*}$sources
 read_sdc [dict get $opt -sdc]
 if {![llength [all_clocks]]} { error "the constraints create no clock" }
@@ -97,6 +98,20 @@ foreach {group ends} [list inputs [list -from [all_inputs -no_clocks]] outputs [
   lappend rows [list "($group)" - [worst_slack $file]]
 }
 
+# paths from the reset port
+# A false path from the reset leaves none, and the reset's gates on valids and readies then go
+# untimed with its fan-out, so the run fails unless some path from it is timed and met.
+set file $out/paths_reset.txt
+report_checks -from [get_ports $reset] -path_count 10 -format end > $file
+report_checks -from [get_ports $reset] >> $file
+set reset_slack [worst_slack $file]
+set reset_end "-"
+set text [read [set channel [open $file]]]
+close $channel
+regexp -line {^Endpoint (\S+), slack} $text -> reset_end
+set reset_fanout [get_property [get_nets -of_objects [get_ports $reset]] fanout]
+lappend rows [list "($reset)" - $reset_slack]
+
 # summary
 set clock [lindex [all_clocks] 0]
 set macros [get_cells -filter "is_macro == true" *]
@@ -110,4 +125,12 @@ puts $summary "worst slack [figure $out/results.txt {worst slack}],\
   total negative slack [figure $out/results.txt {total negative slack}]"
 puts $summary [format "%-12s %9s %12s" unit registers "worst slack"]
 foreach row $rows { puts $summary [format "%-12s %9s %12s" {*}$row] }
+puts $summary "reset $reset: fan-out $reset_fanout, worst slack $reset_slack, worst endpoint $reset_end"
 close $summary
+
+if {$reset_slack eq "untimed"} {
+  error "no path from $reset is timed"
+}
+if {$reset_slack < 0} {
+  error "a path from $reset has negative slack ($reset_slack)"
+}
