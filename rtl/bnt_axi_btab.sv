@@ -158,7 +158,7 @@ module bnt_axi_btab
   // b in per-id order, round robin across ids
   assign cand   = pdone_r & i_head & ~bsel_r;
   assign b_load = !bvalid_r || i_bready;
-  assign b_take = bvalid_r && i_bready && i_rst_n;
+  assign b_take = bvalid_r && i_bready;
 
   bnt_rr_arb #(
       .N(NUM_BURST)
@@ -188,6 +188,7 @@ module bnt_axi_btab
     end
   end
 
+  // closed while i_rst_n is low, as the table is reset at the next edge
   assign o_bvalid = bvalid_r && i_rst_n;
   assign o_bid = bid_r;
   assign o_bresp = bpoison_r ? RESP_SLVERR : RESP_OKAY;

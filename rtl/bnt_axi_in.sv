@@ -316,7 +316,7 @@ module bnt_axi_in
     end
   end
 
-  assign o_alloc_valid = s1_vld_r && i_rst_n;
+  assign o_alloc_valid = s1_vld_r;
   assign o_alloc_seg = s1_seg_r;
   assign alloc_take = o_alloc_valid && i_alloc_ready;
 

@@ -164,7 +164,7 @@ module bnt_axi_rpath
       .o_seg_tag    (seg_id)
   );
 
-  assign o_rline_valid = seg_valid && rlq_in_ready && i_rst_n;
+  assign o_rline_valid = seg_valid && rlq_in_ready;
   assign o_rline_laddr = seg_laddr;
   assign seg_ready = i_rline_ready && rlq_in_ready;
 
@@ -192,7 +192,7 @@ module bnt_axi_rpath
   assign line_end = rbeat_r == rlq_beats;
   assign r_load = !rvalid_r || i_rready;
   assign beat_go = i_rdat_valid && rlq_valid && r_load;
-  assign o_rdat_ready = rlq_valid && r_load && line_end && i_rst_n;
+  assign o_rdat_ready = rlq_valid && r_load && line_end;
   assign rlq_pop = i_rdat_valid && o_rdat_ready;
 
   always_ff @(posedge i_clk) begin
@@ -218,6 +218,7 @@ module bnt_axi_rpath
     end
   end
 
+  // closed while i_rst_n is low, as the beat is dropped at the next edge
   assign o_rvalid = rvalid_r && i_rst_n;
   assign o_rid = rid_r;
   assign o_rdata = rdata_r;

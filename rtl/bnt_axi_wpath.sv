@@ -115,6 +115,7 @@ module bnt_axi_wpath
   // beat acceptance
   assign first = beat_r == '0;
   assign last_beat = beat_r == sq_beats;
+  // closed while i_rst_n is low, as the staging is reset at the next edge
   assign o_wready = i_rst_n && sq_valid && !stage_done_r && (!first || i_wslot_vld);
   assign w_take = i_wvalid && o_wready;
   assign sq_pop = w_take && last_beat;
@@ -183,7 +184,7 @@ module bnt_axi_wpath
     end
   end
 
-  assign o_wseg_valid = out_vld_r && i_rst_n;
+  assign o_wseg_valid = out_vld_r;
   assign o_wseg_idx = out_idx_r;
   assign o_wseg_slot = out_slot_r;
   assign o_wseg_mask = out_mask_r;
