@@ -38,8 +38,8 @@ read_sdc [dict get $opt -sdc]
 if {![llength [all_clocks]]} { error "the constraints create no clock" }
 
 # gatesyn trades every picosecond its layout estimate leaves for area, and times before
-# placement with ideal clocks and fan-out wires, so the aim keeps a tenth of the period free
-set_layout_estimate -figures {aim 0.9}
+# placement with ideal clocks and fan-out wires, so the aim keeps 15% of the period free
+set_layout_estimate -figures {aim 0.85}
 synthesize
 write_netlist $out/[dict get $opt -top].v
 
