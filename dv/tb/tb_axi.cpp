@@ -86,7 +86,7 @@ void AxiMaster::drive(Ports* dut, uint64_t cycle, bool reset) {
     }
     if (!ar_shown_ && !ar_queue_.empty()) ar_shown_ = rng_.percent(config_.ar_valid_percent);
     b_ready_ = rng_.percent(config_.b_ready_percent);
-    r_ready_ = rng_.percent(config_.r_ready_percent);
+    r_ready_ = rng_.percent(config_.r_ready_percent) && r_gate_open();
   }
 
   dut->i_awvalid = aw_shown_;
@@ -188,6 +188,8 @@ void AxiMaster::update(uint64_t cycle) {
     aw_queue_.pop_front();
     observer_.aw(cycle, burst.aw);
     if (!first_aw_cycle_) first_aw_cycle_ = cycle;
+    b_owed_[burst.aw.id].push_back(aw_accepted_);
+    writes_owed_.insert(aw_accepted_);
     aw_accepted_++;
     for (auto& hook : aw_hooks) hook(cycle, burst);
     w_queue_.push_back(Writing{std::move(burst), early_});
@@ -201,12 +203,18 @@ void AxiMaster::update(uint64_t cycle) {
     ar_shown_ = false;
     observer_.ar(cycle, ar_queue_.front());
     ar_queue_.pop_front();
+    r_owed_.push_back(aw_accepted_);
     ar_accepted_++;
     last_progress_ = cycle;
   }
   if (b_fire_) {
     observer_.b(cycle, b_id_, b_resp_);
     b_seen_++;
+    auto owed = b_owed_.find(b_id_);
+    if (owed != b_owed_.end() && !owed->second.empty()) {
+      writes_owed_.erase(owed->second.front());
+      owed->second.pop_front();
+    }
     if (b_seen_ + writes_dropped_ > aw_accepted_) log_.error(cycle, "axi", "B for id %d with no write open", b_id_);
     for (auto& hook : b_hooks) hook(cycle, b_id_, b_resp_);
     last_progress_ = cycle;
@@ -215,6 +223,7 @@ void AxiMaster::update(uint64_t cycle) {
     observer_.r(cycle, r_event_);
     r_beats_++;
     if (r_event_.last) r_last_seen_++;
+    if (r_event_.last && !r_owed_.empty()) r_owed_.pop_front();
     if (r_last_seen_ + reads_dropped_ > ar_accepted_) log_.error(cycle, "axi", "R for id %d with no read open", r_event_.id);
     for (auto& hook : r_hooks) hook(cycle, r_event_);
     last_progress_ = cycle;
@@ -227,7 +236,23 @@ void AxiMaster::reset_drop() {
   early_ = 0;
   writes_dropped_ = aw_accepted_ - b_seen_;
   reads_dropped_ = ar_accepted_ - r_last_seen_;
+  b_owed_.clear();
+  writes_owed_.clear();
+  r_owed_.clear();
   aw_shown_ = w_shown_ = ar_shown_ = false;
+}
+
+// R beats follow AR order, so the gate looks at the oldest open read only
+bool AxiMaster::r_gate_open() const {
+  switch (config_.r_gate) {
+    case RGate::open:
+      return true;
+    case RGate::earlier_writes:
+      return r_owed_.empty() || writes_owed_.empty() || *writes_owed_.begin() >= r_owed_.front();
+    case RGate::all_writes:
+      return writes_owed_.empty();
+  }
+  return true;
 }
 
 bool AxiMaster::idle() const {

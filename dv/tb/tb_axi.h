@@ -3,6 +3,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 
 #include "tb_events.h"
 #include "tb_ports.h"
@@ -26,6 +27,15 @@ std::vector<BeatLanes> beat_lanes(uint64_t addr, int len, int size, int burst);
 // lines touched by a burst, in address order of first touch
 std::vector<uint64_t> burst_lines(uint64_t addr, int len, int size, int burst);
 
+// when the device takes R beats
+enum class RGate {
+  open,
+  // only once every write issued before the read's AR has its B
+  earlier_writes,
+  // only while no issued write waits for its B
+  all_writes
+};
+
 struct AxiConfig {
   double aw_valid_percent = 100;
   double w_valid_percent = 100;
@@ -36,6 +46,7 @@ struct AxiConfig {
   int aw_lead = 0;
   // W beats of the next burst shown before its AW, when no accepted burst has W left
   bool w_early = false;
+  RGate r_gate = RGate::open;
 };
 
 class AxiMaster {
@@ -63,6 +74,7 @@ class AxiMaster {
   }
 
   bool idle() const;
+  bool r_gate_open() const;
   size_t queued_writes() const { return aw_queue_.size(); }
   size_t queued_reads() const { return ar_queue_.size(); }
   uint64_t writes_open() const { return aw_accepted_ - b_seen_ - writes_dropped_; }
@@ -123,6 +135,11 @@ class AxiMaster {
   uint64_t last_progress_ = 0;
   uint64_t first_aw_cycle_ = 0;
   bool was_reset_cycle_ = false;
+
+  // bursts without B by AW order, per ID and in all, and the AW count at each open read's AR
+  std::map<int, std::deque<uint64_t>> b_owed_;
+  std::set<uint64_t> writes_owed_;
+  std::deque<uint64_t> r_owed_;
 };
 
 }  // namespace tb
