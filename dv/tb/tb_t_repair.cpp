@@ -1,0 +1,358 @@
+#include <algorithm>
+#include <vector>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kForever = 1ull << 40;
+constexpr uint64_t kStall = 20000;
+constexpr uint32_t kIrqPerr = 1u << 0;
+
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+uint64_t read_counter(Env& env, int counter) {
+  uint64_t low = env.apb_read(kRegCntBase + kCntStride * counter);
+  uint64_t high = env.apb_read(kRegCntBase + kCntStride * counter + 4);
+  return high << 32 | low;
+}
+
+bool same_bytes(const Line& a, const Line& b, uint64_t mask) {
+  for (int i = 0; i < kLineBytes; i++) {
+    if ((mask >> i & 1) && a[i] != b[i]) return false;
+  }
+  return true;
+}
+
+// steps until every burst has its B and every read its R. A gap of kStall cycles with neither
+// ends the test with the count of what is still owed, because the end-of-test checks would
+// only repeat it.
+void wait_replies(Env& env, uint64_t limit) {
+  uint64_t start = env.cycle();
+  uint64_t last = env.cycle();
+  uint64_t b_seen = env.axi.b_seen();
+  uint64_t r_seen = env.axi.r_beats();
+  auto done = [&] { return env.axi.idle() && env.home.quiet() && env.agents.pending() == 0; };
+  while (!done()) {
+    if (env.axi.b_seen() != b_seen || env.axi.r_beats() != r_seen) {
+      b_seen = env.axi.b_seen();
+      r_seen = env.axi.r_beats();
+      last = env.cycle();
+    }
+    if (env.cycle() - last >= kStall) {
+      env.log.error(env.cycle(), "watchdog", "no B or R for %llu cycles: %llu bursts without B, %llu reads without R; %s; %s",
+                    ull(kStall), ull(env.axi.writes_open()), ull(env.axi.reads_open()),
+                    env.axi.pending_summary().c_str(), env.home.pending_summary().c_str());
+      throw WatchdogExpired();
+    }
+    if (env.cycle() - start >= limit) {
+      env.log.error(env.cycle(), "watchdog", "B and R not all returned after %llu cycles; %s; %s", ull(limit),
+                    env.axi.pending_summary().c_str(), env.home.pending_summary().c_str());
+      throw WatchdogExpired();
+    }
+    env.step();
+  }
+}
+
+// R beats of one read line, by the line's address
+struct ReadLog {
+  ReadLog(Env& env, int id) {
+    env.axi.r_hooks.push_back([this, id](uint64_t cycle, const REvent& beat) {
+      if (beat.id != id) return;
+      beats.push_back(beat.data);
+      cycles.push_back(cycle);
+    });
+  }
+  std::vector<Line> beats;
+  std::vector<uint64_t> cycles;
+};
+
+// a read copies line X from the buffer while a second write of X waits behind it, and slots
+// run out behind that second write
+TB_TEST(t_repair_pinned_slot, 200000) {
+  start(env);
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 10;
+  home.read_latency = 10;
+  AxiMaster& axi = env.axi;
+  const uint64_t x = 0xA10000;
+  const uint64_t y = 0xA18000;
+  const uint64_t others = 0xA20000;
+
+  uint64_t x_granted = 0;
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    if (line == x && !x_granted) x_granted = cycle;
+  });
+  ReadLog x_reads(env, 2);
+
+  home.wd_hold.push_back({env.cycle() + 1, 400});
+  WriteBurst first = axi.make_lines(3, x, 1, 0, env.rng);
+  const Line first_data = first.beats[0].data;
+  axi.write(std::move(first));
+  env.step(40);
+  axi.write(axi.make_lines(4, x, 1, 0, env.rng));
+  axi.write(axi.make_lines(4, others, 128, 0, env.rng));
+  if (!env.run_until([&] { return axi.queued_writes() == 0; }, 1000, "AW of the 128-line burst")) return;
+  env.step(250);
+  axi.read(read_of(1, addr_of(y), 0));
+  env.step(10);
+  expect(env, x_granted > 0, "first write of line 0x%llx not granted before the read", ull(x));
+  axi.read(read_of(2, addr_of(x), 0));
+
+  wait_replies(env, 150000);
+  settle(env, 50000);
+  expect(env, env.home.stats().writes == 130, "%llu lines posted, 130 expected", ull(env.home.stats().writes));
+  expect(env, x_reads.beats.size() == 1 && x_reads.beats[0] == first_data,
+         "%zu R beats for line 0x%llx, data %s the first write's", x_reads.beats.size(), ull(x),
+         !x_reads.beats.empty() && x_reads.beats[0] == first_data ? "equal to" : "other than");
+  note(env, "every B and R returned, R of line 0x%llx at cycle %llu", ull(x), ull(x_reads.cycles[0]));
+}
+
+// the device takes R only after the B of the writes it issued before the read (or of every
+// write it issued), while a read copies a line whose second write waits
+void r_after_b(Env& env, RGate gate) {
+  start(env);
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 10;
+  home.read_latency = 10;
+  AxiMaster& axi = env.axi;
+  axi.config().r_gate = gate;
+  ReadLog reads(env, 7);
+  const uint64_t x = 0xA40000;
+  const uint64_t others = 0xA48000;
+
+  home.wd_hold.push_back({env.cycle() + 1, 400});
+  WriteBurst first = axi.make_lines(1, x, 1, 0, env.rng);
+  const Line first_data = first.beats[0].data;
+  axi.write(std::move(first));
+  env.step(60);
+  axi.write(axi.make_lines(3, x, 1, 0, env.rng));
+  env.step(10);
+  axi.read(read_of(7, addr_of(others), 1));
+  axi.read(read_of(7, addr_of(others + 8), 1));
+  env.step(20);
+  axi.read(read_of(7, addr_of(x), 3));
+
+  wait_replies(env, 150000);
+  settle(env, 50000);
+  expect(env, env.home.stats().writes == 2, "%llu lines posted, 2 expected", ull(env.home.stats().writes));
+  expect(env, reads.beats.size() == 8, "%zu R beats on ID 7, 8 expected", reads.beats.size());
+  if (reads.beats.size() == 8) {
+    expect(env, reads.beats[4] == first_data, "R of line 0x%llx differs from the first write, which it copies",
+           ull(x));
+  }
+  note(env, "every B and R returned, last R at cycle %llu", ull(reads.cycles.empty() ? 0 : reads.cycles.back()));
+}
+
+TB_TEST(t_repair_r_after_b, 200000) { r_after_b(env, RGate::earlier_writes); }
+
+TB_TEST(t_repair_r_after_all_b, 200000) { r_after_b(env, RGate::all_writes); }
+
+// a covered line whose holes show after its first loss, taken back by an agent a few cycles
+// after each of its first three grants; second_delay moves the agent after the second grant
+// and late_grant delays the home's grants after the second loss
+void third_loss(Env& env, int second_delay, int late_grant) {
+  start(env);
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 10;
+  home.read_latency = 10;
+  const uint64_t line = 0xA60000;
+  const uint64_t holes = 0x00ff00ff00ff00ffull;
+
+  int grants = 0;
+  int losses = 0;
+  uint64_t second_grant = 0;
+  uint64_t beat_cycle = 0;
+  uint64_t upgrade_after_loss = 0;
+  std::vector<int> requests;
+  std::vector<int> answers;
+  std::vector<WdEvent> posts;
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (event.line != line || event.op == kReqRdOnce) return;
+    requests.push_back(event.op);
+    // an OWN_D taken while the home still counts the bridge as owner is an upgrade
+    bool upgrade = event.op == kReqOwnD && env.home.bridge_owns(line);
+    if (upgrade && losses > 0 && !upgrade_after_loss) upgrade_after_loss = cycle;
+  });
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t granted, int, int) {
+    if (granted != line) return;
+    grants++;
+    if (grants == 2) second_grant = cycle;
+    if (grants > 3) return;
+    Line data;
+    env.rng.fill(data);
+    int delay = grants == 2 ? second_delay : 2;
+    env.agents.own_at(6, line, ~holes, data, cycle + delay);
+  });
+  env.home.answer_hooks.push_back([&](uint64_t, uint64_t answered, int op) {
+    if (answered != line) return;
+    answers.push_back(op);
+    if (op == kSrInv || op == kSrInvData) losses++;
+    if (losses == 2 && late_grant) home.grant_latency = late_grant;
+  });
+  env.home.post_hooks.push_back([&](uint64_t, const WdEvent& event, uint64_t) {
+    if (event.line == line) posts.push_back(event);
+  });
+  env.axi.w_hooks.push_back([&](uint64_t cycle, const WriteBurst&, size_t) { beat_cycle = cycle; });
+  env.axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return losses >= 1; };
+
+  uint64_t loss_before = read_counter(env, kCntLoss);
+  WriteBurst burst = env.axi.make_lines(2, line, 1, 0, env.rng);
+  burst.beats[0].strb = holes;
+  const Line device = burst.beats[0].data;
+  env.axi.write(std::move(burst));
+  wait_replies(env, 100000);
+  env.axi.w_gate = nullptr;
+  env.step(4);
+  uint64_t loss_count = read_counter(env, kCntLoss) - loss_before;
+  settle(env, 50000);
+
+  std::string sequence;
+  for (int op : requests) sequence += std::string(sequence.empty() ? "" : " ") + req_name(op);
+  expect(env, beat_cycle && (!second_grant || beat_cycle < second_grant),
+         "W beat at cycle %llu, second grant at cycle %llu; the beat must fall between the first two grants",
+         ull(beat_cycle), ull(second_grant));
+  expect(env, !upgrade_after_loss, "upgrade OWN_D taken at cycle %llu after a loss", ull(upgrade_after_loss));
+  expect(env, losses <= 2, "line lost ownership %d times (requests %s), at most 2 allowed", losses, sequence.c_str());
+  expect(env, loss_count == static_cast<uint64_t>(losses), "LOSS counted %llu, %d INV or INV_DATA answers",
+         ull(loss_count), losses);
+  if (posts.size() == 1) {
+    const WdEvent& post = posts[0];
+    expect(env, post.op == kWdWb && post.be == holes && same_bytes(post.data, device, holes),
+           "line written %s with be %016llx, WB with be %016llx expected", wd_name(post.op), ull(post.be), ull(holes));
+  } else {
+    expect(env, false, "line written %zu times, once expected", posts.size());
+  }
+  note(env, "%d losses, requests %s, W beat at cycle %llu", losses, sequence.c_str(), ull(beat_cycle));
+}
+
+TB_TEST(t_repair_third_loss, 200000) { third_loss(env, 2, 0); }
+
+TB_TEST(t_repair_third_loss_late_snoop, 200000) { third_loss(env, 20, 0); }
+
+TB_TEST(t_repair_third_loss_late_grant, 200000) { third_loss(env, 2, 30); }
+
+// a GRANT, GRANT_D or RD_DATA handshaken while its request is shown and not yet taken, or in
+// the cycle the request is taken, is dropped; the request's own answer follows
+void early_answer(Env& env, int op, bool same_cycle) {
+  start(env);
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 10;
+  home.read_latency = 10;
+  const uint64_t line = 0xA80000;
+  const uint64_t decoy = 0xA88000;
+  const int id = 1;
+  const char* name = op == kReqOwn ? "GRANT" : op == kReqOwnD ? "GRANT_D" : "RD_DATA";
+  const uint32_t cause = op == kReqOwn ? 1u : op == kReqOwnD ? 2u : 4u;
+
+  // request ready low until the early message is handshaken, or until the cycle chosen below
+  home.req_hold.push_back({0, kForever});
+  const size_t hold = home.req_hold.size() - 1;
+
+  uint64_t shown = 0;
+  uint64_t injected = 0;
+  int tag = -1;
+  uint64_t taken = 0;
+  env.tickers.push_back([&](uint64_t cycle) {
+    const Ports& pins = env.ports();
+    if (shown || !pins.o_hp_req_valid || pins.o_hp_req_op != op || pins.o_hp_req_addr != line) return;
+    shown = cycle - 1;
+    tag = pins.o_hp_req_tag;
+    if (same_cycle) {
+      // the request is taken in this cycle, and the stray message is shown in it too
+      home.req_hold[hold].cycles = cycle - home.req_hold[hold].start;
+      injected = cycle;
+      env.home.inject(op, tag, decoy, true);
+    }
+  });
+  env.tickers.push_back([&](uint64_t cycle) {
+    if (same_cycle || !shown || injected) return;
+    injected = cycle;
+    env.home.inject(op, tag, decoy, true);
+  });
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (event.line == line && event.op == op && !taken) taken = cycle;
+  });
+  uint64_t answered = 0;
+  if (op != kReqRdOnce) {
+    env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t granted, int, int) {
+      if (granted == line && !answered) answered = cycle;
+    });
+  } else {
+    env.home.read_data_hooks.push_back([&](uint64_t cycle, uint64_t read, int) {
+      if (read == line && !answered) answered = cycle;
+    });
+  }
+  ReadLog reads(env, id);
+  std::vector<WdEvent> posts;
+  env.home.post_hooks.push_back([&](uint64_t, const WdEvent& event, uint64_t) {
+    if (event.line == line) posts.push_back(event);
+  });
+
+  env.step(190);
+  uint64_t perr_before = read_counter(env, kCntPerr);
+  Line device{};
+  uint64_t strb = kFullMask;
+  if (op == kReqRdOnce) {
+    env.axi.read(read_of(id, addr_of(line), 0));
+  } else {
+    WriteBurst burst = op == kReqOwn ? env.axi.make_lines(id, line, 1, 0, env.rng)
+                                     : env.axi.make_write(id, addr_of(line) + 16, 0, 4, kBurstIncr, 0, env.rng);
+    device = burst.beats[0].data;
+    strb = burst.beats[0].strb;
+    env.axi.write(std::move(burst));
+  }
+  if (!env.run_until([&] { return injected && env.cycle() > injected + 1; }, 2000, "request shown")) return;
+  env.step(4);
+
+  // the stray's effects, before the request's own answer can come
+  uint32_t perr = env.apb_read(kRegPerrStatus);
+  uint32_t irq = env.apb_read(kRegIrqStatus);
+  uint64_t perr_count = read_counter(env, kCntPerr) - perr_before;
+  expect(env, (perr & 0x7) == cause && (perr >> 8 & 0x7f) == static_cast<uint32_t>(tag),
+         "%s for tag %d handshaken at cycle %llu, request shown at %llu and taken at %llu: PERR_STATUS 0x%04x, "
+         "expected 0x%04x", name, tag, ull(injected), ull(shown), ull(taken), perr, cause | tag << 8);
+  expect(env, irq & kIrqPerr, "IRQ_STATUS 0x%02x after the dropped %s, PERR expected", irq, name);
+  expect(env, perr_count == 1, "PERR counted %llu after the dropped %s, 1 expected", ull(perr_count), name);
+
+  HoldOff& held = home.req_hold[hold];
+  held.cycles = std::min(held.cycles, env.cycle() + 1 - held.start);
+  wait_replies(env, 50000);
+  env.step(4);
+  uint64_t perr_total = read_counter(env, kCntPerr) - perr_before;
+  settle(env, 50000);
+
+  expect(env, perr_total == 1, "PERR counted %llu in all, only the stray %s expected", ull(perr_total), name);
+  expect(env, taken && answered > taken, "request taken at cycle %llu, its own answer at %llu", ull(taken),
+         ull(answered));
+  if (op == kReqRdOnce) {
+    const Line& memory = env.home.memory(line);
+    bool ok = reads.beats.size() == 1 && reads.beats[0] == memory && reads.cycles[0] > answered;
+    expect(env, ok, "%zu R beats, the first at cycle %llu with %s data; RD_DATA of the RD_ONCE at cycle %llu",
+           reads.beats.size(), ull(reads.cycles.empty() ? 0 : reads.cycles[0]),
+           !reads.beats.empty() && reads.beats[0] == memory ? "the home's" : "other", ull(answered));
+  } else {
+    bool ok = posts.size() == 1 && !posts[0].poison && same_bytes(posts[0].data, device, strb);
+    expect(env, ok, "%zu writes of the line, poison %d", posts.size(), posts.empty() ? -1 : posts[0].poison);
+  }
+  note(env, "%s for tag %d at cycle %llu, request shown at %llu and taken at %llu, its answer at %llu", name, tag,
+       ull(injected), ull(shown), ull(taken), ull(answered));
+}
+
+TB_TEST(t_repair_early_rd_data, 100000) { early_answer(env, kReqRdOnce, false); }
+
+TB_TEST(t_repair_same_cycle_rd_data, 100000) { early_answer(env, kReqRdOnce, true); }
+
+TB_TEST(t_repair_early_grant, 100000) { early_answer(env, kReqOwn, false); }
+
+TB_TEST(t_repair_same_cycle_grant, 100000) { early_answer(env, kReqOwn, true); }
+
+TB_TEST(t_repair_early_grant_d, 100000) { early_answer(env, kReqOwnD, false); }
+
+TB_TEST(t_repair_same_cycle_grant_d, 100000) { early_answer(env, kReqOwnD, true); }
+
+}  // namespace
+
+}  // namespace tb
