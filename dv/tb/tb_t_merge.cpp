@@ -87,13 +87,15 @@ TB_TEST(t_merge_read_held, 200000) {
        ull(read_request));
 }
 
-// a covered line with holes loses once before its W data, then loses again during its
-// upgrade, so it is starved with the OWN_D outstanding and its GRANT_D brings old data. It is
-// written as WB with its byte enables, not merged (Benitoite-IOCB interface, Starvation)
+// a covered line with holes loses once before its W data, and the agent stands ready to take
+// the line again during an upgrade. A line with a loss does not upgrade, so it is written once
+// as WB with its byte enables, with no second loss and no starvation (Benitoite-IOCB
+// interface, Requests and Starvation)
 TB_TEST(t_merge_starved_upgrade, 200000) {
   start(env);
   HomeConfig& home = env.home.config();
   const uint64_t line = 0xF90000;
+  const Line initial = env.home.memory(line);
   Line agent_data;
   env.rng.fill(agent_data);
 
@@ -106,7 +108,7 @@ TB_TEST(t_merge_starved_upgrade, 200000) {
   env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
     if (event.line != line || event.op == kReqRdOnce) return;
     requests.push_back(event.op);
-    // the re-request after the first loss is taken, and the upgrade behind it is held
+    // the re-request after the first loss is taken, and any upgrade behind it is held
     if (requests.size() == 2 && home.req_hold.size() == req_hold) home.req_hold.push_back({cycle + 1, 100000});
   });
   env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t granted, int, int op) {
@@ -122,7 +124,7 @@ TB_TEST(t_merge_starved_upgrade, 200000) {
   });
   env.axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return grants.size() >= 2; };
 
-  // the second snoop follows the first cycle the upgrade is shown
+  // an upgrade, were one shown, would be snooped while it waits
   uint64_t upgrade_shown = 0;
   env.tickers.push_back([&](uint64_t cycle) {
     const Ports& pins = env.ports();
@@ -134,7 +136,6 @@ TB_TEST(t_merge_starved_upgrade, 200000) {
     if (snooped != line) return;
     snoops.push_back(cycle);
     if (snoops.size() != 2 || req_hold >= home.req_hold.size()) return;
-    // the held OWN_D is taken while this snoop is open, and the answer waits two cycles more
     home.req_hold[req_hold].cycles = cycle + 4 - home.req_hold[req_hold].start;
     home.sr_hold.push_back({cycle + 3, 3});
   });
@@ -149,25 +150,26 @@ TB_TEST(t_merge_starved_upgrade, 200000) {
   env.drain(50000);
   uint32_t starved = env.apb_read(counter_lo(kCntStarve)) - starve_before;
 
-  const bool sequence = requests.size() == 3 && requests[0] == kReqOwn && requests[1] == kReqOwn &&
-                        requests[2] == kReqOwnD && grants.size() == 3 && grants[2] == kReqOwnD;
-  expect(env, sequence, "%zu requests, %zu grants; OWN, OWN, OWN_D each expected", requests.size(), grants.size());
-  expect(env, answers.size() == 2 && answers[0] == kSrInv && answers[1] == kSrInv, "%zu answers, INV twice expected",
-         answers.size());
-  expect(env, starved == 1, "STARVE counted %u, 1 expected", starved);
+  const bool sequence = requests.size() == 2 && requests[0] == kReqOwn && requests[1] == kReqOwn &&
+                        grants.size() == 2 && grants[1] == kReqOwn;
+  expect(env, sequence, "%zu requests, %zu grants, OWN_D shown at cycle %llu; OWN twice with two GRANTs expected",
+         requests.size(), grants.size(), ull(upgrade_shown));
+  expect(env, !upgrade_shown, "OWN_D shown at cycle %llu by a line that has lost ownership", ull(upgrade_shown));
+  expect(env, answers.size() == 1 && answers[0] == kSrInv, "%zu answers, one INV expected", answers.size());
+  expect(env, starved == 0, "STARVE counted %u, 0 expected", starved);
   if (posts.size() == 1) {
     const WdEvent& post = posts[0];
     expect(env, post.op == kWdWb && post.be == kLowerHalf && same_bytes(post.data, device, kLowerHalf),
-           "starved line written %s with be %016llx, WB with be %016llx expected", wd_name(post.op), ull(post.be),
+           "line written %s with be %016llx, WB with be %016llx expected", wd_name(post.op), ull(post.be),
            ull(kLowerHalf));
   } else {
     expect(env, false, "line written %zu times", posts.size());
   }
   expect(env, same_bytes(env.home.memory(line), device, kLowerHalf) &&
-                  same_bytes(env.home.memory(line), agent_data, kUpperHalf),
+                  same_bytes(env.home.memory(line), initial, kUpperHalf),
          "memory of line 0x%llx is %s", ull(line), hex_line(env.home.memory(line)).c_str());
   settle(env);
-  note(env, "starved during its upgrade, granted with GRANT_D, written with byte enables %016llx",
+  note(env, "%zu requests, %zu answers, written with byte enables %016llx", requests.size(), answers.size(),
        ull(posts.empty() ? 0 : posts[0].be));
 }
 
