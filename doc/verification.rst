@@ -99,8 +99,8 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        narrow reads, and more than 16 read lines against a slow home.
    * - t_reads_pinned (2 seeds)
      - Reads on the writing ID served from committed lines whose write data is held, two
-       reads of one line, lines posted while reads still hold them, then every tracker
-       needed again.
+       reads of one line, lines posted while reads still hold their slots, then every
+       tracker needed again.
    * - t_reads_poison
      - Poisoned RD_DATA waiting behind a slow R channel, and poisoned writes copied from the
        buffer, while other reads take read slots. Every beat of a poisoned line must end
@@ -144,7 +144,8 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        request channel. No tracker may issue twice while a read entry waits.
    * - t_merge_read_held, t_merge_starved_upgrade
      - A read on the same ID right after a merged line commits, with write data held off,
-       and a line starved during its upgrade that must be written with its byte enables.
+       and a covered line whose strobe holes arrive after its first loss. That line must not
+       upgrade, must lose only once and must be written as WB with its byte enables.
    * - t_cover_chains
      - On each of 16 IDs at once, a clean line, a line snooped once after its grant and a
        hammered line, with W held back, so that every chain commits lines with 0, 1 and 2
@@ -232,6 +233,36 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        IDs and then on 16. An AW whose ID has no burst outstanding may not be taken while 16
        other IDs have bursts outstanding, and no AW while 64 bursts are outstanding. Both
        limits must be reached.
+   * - t_repair_pinned_slot
+     - Home latency 10 and write data held for 400 cycles. A full line X is written on ID 3
+       and commits, a second write of X follows on ID 4 with a 128-line burst behind it that
+       leaves OLD_SLOT_RESERVE slots free, then a read of another line on ID 1, which needs a
+       read slot, and a read of X on ID 2, which copies X from the buffer. Every write must
+       post, every B and R return, and X must read as the first write's bytes. A gap of
+       20,000 cycles without B or R fails the test.
+   * - t_repair_r_after_b, t_repair_r_after_all_b
+     - The device takes R only once every write it issued before the read's AR has its B, or
+       only while no write of its waits for B. Write data is held for 400 cycles, two writes
+       of line X on IDs 1 and 3 are 60 cycles apart, two 2-line reads of other lines and a
+       4-line read from X follow on ID 7. Every B and R must return, the copy of X carrying
+       the first write's bytes, with the same 20,000-cycle limit.
+   * - t_repair_third_loss, t_repair_third_loss_late_snoop, t_repair_third_loss_late_grant
+     - Home latency 10. One covered line on its own ID, its single W beat with strobe holes
+       let through after the first loss and before the second grant, and an agent that takes
+       the line 2 cycles after each of its first three grants. The variants move the agent to
+       20 cycles after the second grant, and delay the home's grants after a second loss to
+       30 cycles. The line may lose ownership at most twice, and an OWN_D taken while the
+       bridge holds the line after a loss fails the test. It must be written once as WB with
+       its byte enables, and LOSS must equal the INV and INV_DATA answers.
+   * - t_repair_early_rd_data, t_repair_same_cycle_rd_data, t_repair_early_grant,
+       t_repair_same_cycle_grant, t_repair_early_grant_d, t_repair_same_cycle_grant_d
+     - The request channel is held while an RD_ONCE, OWN or OWN_D is shown. An RD_DATA, GRANT
+       or GRANT_D for its tag, with another line's data and poison, is handshaken in the
+       cycle after the request is first shown, or in the cycle of the request's handshake.
+       Before the request's own answer can come, PERR_STATUS must hold the cause bit and the
+       tag, IRQ_STATUS.PERR must be set and PERR must have counted one. The request's own
+       answer must then be taken, with no further PERR, and the read must return the home's
+       line or the write carry the device's bytes without poison.
 
 Features and tests
 ==================
@@ -265,9 +296,9 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
        t_release_chain_limits (AW waits for a chain and for a burst entry).
      - cg_commit.x_chain_losses
    * - Reads and R: same-ID wait, buffer copy, wait for a partial committed line, RD_ONCE,
-       R order, RRESP
+       R order, RRESP, a copy holding the line's slot and not its tracker
      - tb_axi_split. t_reads, t_dr6, t_smoke, t_random, t_cover_aged_read,
-       t_release_read_orders.
+       t_release_read_orders, t_reads_pinned, t_repair_pinned_slot.
      - cg_read.*
    * - Ignored attributes: AxLOCK answered OKAY, AxCACHE, AxPROT, AxQOS, AxREGION
      - t_smoke (exclusive write and read), t_random (AxLOCK on 5% of bursts).
@@ -275,10 +306,13 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
    * - Host-port handshakes and ready outside reset
      - Home model in every test. t_random (backpressure on every channel).
      -
-   * - Requests: OWN_D after data, upgrade, one tracker per line, re-request after the
-       answer
+   * - Requests: OWN_D after data, upgrade only without a loss, one tracker per line,
+       re-request after the answer, no B waiting for R
      - tb_trk. Home model in every test. t_dr1, t_dr3, t_model_upgrade_snoop,
-       t_model_same_line_back_to_back, t_cover_covered_own (OWN_D for a covered line written with holes before its request).
+       t_model_same_line_back_to_back, t_cover_covered_own (OWN_D for a covered line written
+       with holes before its request), t_merge_starved_upgrade and t_repair_third_loss with
+       its variants (no upgrade after a loss), t_repair_r_after_b and t_repair_r_after_all_b
+       (R held until B).
      - cg_snoop.cp_answer_state.inv_upgrading, cg_pool.cp_old_reserve
    * - Request fairness: at most one request of every other tracker and read entry while a
        tracker or read line waits, no wait for a read line without a read slot, read slots in
@@ -294,7 +328,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
    * - Starvation: two losses, head-only OWN, reserved entry, commit in the cycle after the
        grant
      - tb_ord, make formal (f_starve_resv, f_starve_commit). t_corner_starve_full, t_sr4,
-       t_model_starved_commit, t_starve_snoop_next, t_cover_chains.
+       t_model_starved_commit, t_starve_snoop_next, t_cover_chains, t_repair_third_loss and
+       its variants (at most two losses).
      - cg_commit.cp_source.starved_grant, cg_commit.x_chain_losses,
        cg_snoop.cp_grant_cycle.starved_grant_wb_pend
    * - Snoop rules by tracker state, and answer timing
@@ -326,10 +361,12 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
    * - Where requests meet (every row)
      - t_corner_two_chains, t_dr1, t_model_same_line_back_to_back (same line), t_reads
        (read and write), t_sr1 (request during an open snoop), t_model_upgrade_snoop,
-       t_sr4 (two starved lines).
+       t_sr4 (two starved lines), t_meet_pinned_snoop (snoop of a copied line),
+       t_repair_pinned_slot and t_repair_r_after_b (later write of a copied line).
      - cg_snoop.cp_answer_waiter
    * - Slot pool and old-data reserve
-     - t_dr11, t_sr3, t_random, t_cover_reset_states.
+     - t_dr11, t_sr3, t_random, t_cover_reset_states, t_repair_pinned_slot (pinned slot
+       held past its tracker's release while read slots are short).
      - cg_pool.*
    * - Buffer port priorities, aged R read
      - t_sr3, t_cover_aged_read.
@@ -340,7 +377,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
    * - Errors: poison sources, dropped GRANT, GRANT_D and RD_DATA
      - t_partial_poison, t_dr7, t_sr6, t_regs (protocol errors), t_release_read_orders
        (RRESP of reads after partial and poisoned writes), t_release_stray_messages (messages
-       dropped under traffic).
+       dropped under traffic), t_repair_early_* and t_repair_same_cycle_* (a message
+       handshaken before or in the cycle of its request's handshake).
      - cg_event.cp_perr_*, cg_read.cp_rresp
    * - Registers: map, access rules, windows, counters, held word, interrupts
      - t_regs, t_random (windows), t_release_mix (counters after resets).
