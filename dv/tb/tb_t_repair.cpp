@@ -86,6 +86,8 @@ TB_TEST(t_repair_pinned_slot, 200000) {
     if (line == x && !x_granted) x_granted = cycle;
   });
   ReadLog x_reads(env, 2);
+  uint64_t beats = 0;
+  axi.w_hooks.push_back([&](uint64_t, const WriteBurst& burst, size_t) { beats += burst.aw.addr == addr_of(others); });
 
   home.wd_hold.push_back({env.cycle() + 1, 400});
   WriteBurst first = axi.make_lines(3, x, 1, 0, env.rng);
@@ -96,6 +98,7 @@ TB_TEST(t_repair_pinned_slot, 200000) {
   axi.write(axi.make_lines(4, others, 128, 0, env.rng));
   if (!env.run_until([&] { return axi.queued_writes() == 0; }, 1000, "AW of the 128-line burst")) return;
   env.step(250);
+  note(env, "%llu W beats of the 128-line burst taken before the read of line 0x%llx", ull(beats), ull(y));
   axi.read(read_of(1, addr_of(y), 0));
   env.step(10);
   expect(env, x_granted > 0, "first write of line 0x%llx not granted before the read", ull(x));
@@ -107,7 +110,7 @@ TB_TEST(t_repair_pinned_slot, 200000) {
   expect(env, x_reads.beats.size() == 1 && x_reads.beats[0] == first_data,
          "%zu R beats for line 0x%llx, data %s the first write's", x_reads.beats.size(), ull(x),
          !x_reads.beats.empty() && x_reads.beats[0] == first_data ? "equal to" : "other than");
-  note(env, "every B and R returned, R of line 0x%llx at cycle %llu", ull(x), ull(x_reads.cycles[0]));
+  note(env, "R of line 0x%llx at cycle %llu", ull(x), ull(x_reads.cycles.empty() ? 0 : x_reads.cycles[0]));
 }
 
 // the device takes R only after the B of the writes it issued before the read (or of every
@@ -198,6 +201,7 @@ void third_loss(Env& env, int second_delay, int late_grant) {
   env.axi.w_hooks.push_back([&](uint64_t cycle, const WriteBurst&, size_t) { beat_cycle = cycle; });
   env.axi.w_gate = [&](uint64_t, const WriteBurst&, size_t) { return losses >= 1; };
 
+  BoundCheck bound(env, {2});
   uint64_t loss_before = read_counter(env, kCntLoss);
   WriteBurst burst = env.axi.make_lines(2, line, 1, 0, env.rng);
   burst.beats[0].strb = holes;
@@ -208,6 +212,7 @@ void third_loss(Env& env, int second_delay, int late_grant) {
   env.step(4);
   uint64_t loss_count = read_counter(env, kCntLoss) - loss_before;
   settle(env, 50000);
+  bound.check();
 
   std::string sequence;
   for (int op : requests) sequence += std::string(sequence.empty() ? "" : " ") + req_name(op);
