@@ -253,7 +253,8 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        20 cycles after the second grant, and delay the home's grants after a second loss to
        30 cycles. The line may lose ownership at most twice, and an OWN_D taken while the
        bridge holds the line after a loss fails the test. It must be written once as WB with
-       its byte enables, and LOSS must equal the INV and INV_DATA answers.
+       its byte enables, and LOSS must equal the INV and INV_DATA answers. The three tests
+       also run at NTRK = 16 and NCHAIN = 4 (``make -C dv/tb small``).
    * - t_repair_early_rd_data, t_repair_same_cycle_rd_data, t_repair_early_grant,
        t_repair_same_cycle_grant, t_repair_early_grant_d, t_repair_same_cycle_grant_d
      - The request channel is held while an RD_ONCE, OWN or OWN_D is shown. An RD_DATA, GRANT
@@ -493,8 +494,11 @@ Not checked
   checked by an assertion in bnt_snp, in simulation.
 * No test checks the cycles in which o_wready must be high, because the specification lets
   it fall for buffer and staging backpressure.
-* The harness runs at NTRK = 128 and NCHAIN = 16 only. The formal size (4 and 2) is run by
-  the unit testbenches and make formal, not by the harness.
+* The harness list runs at NTRK = 128 and NCHAIN = 16 only. ``make -C dv/tb small`` runs the
+  tests of dv/tb/tests_small.list (t_repair_third_loss and its two variants) in the NTRK = 16,
+  NCHAIN = 4 build. The formal size (4 and 2) is run by the unit testbenches and make formal,
+  not by the harness. t_repair_pinned_slot counts on 128 trackers and 128 slots to bring the
+  free slots down to the old-data reserve, so it has no meaning at the smaller size.
 * The 64-bit counters are not run past 2^32 events, so the carry into the high word is not
   reached.
 * The home obligations are assumptions. The harness home keeps them and does not test the

@@ -48,7 +48,7 @@ MUTANT_VFLAGS := --cc --exe $(VOPTIONS) -CFLAGS "-std=c++17 $(TB_INCLUDES)" -o b
 MUTANT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 verilate_in = cd $(1) && $(VERILATOR) $(MUTANT_VFLAGS) --Mdir $(2) -f $(RTL_LIST) $(TB_SOURCES) $(REF_SOURCES)
 
-.PHONY: all build test full sweep mutant-base mutant clean
+.PHONY: all build test full small sweep mutant-base mutant clean
 
 all: build
 
@@ -67,6 +67,13 @@ test: $(BIN)
 # line rate over the requirement's 100,000 lines
 full: $(BIN)
 	BIN=$(BIN) LOGS=$(BUILD)/logs ./run_tests.sh --full
+
+# the tests that do not depend on the default size, in the NTRK = 16, NCHAIN = 4 build
+SMALL_PARAMS := NTRK=16 NCHAIN=4
+SMALL_BIN := $(REPO)/build/tb-NTRK16-NCHAIN4/bnt_tb
+small:
+	$(MAKE) build PARAMS="$(SMALL_PARAMS)" JOBS=$(JOBS)
+	BIN=$(SMALL_BIN) LOGS=$(REPO)/build/tb-NTRK16-NCHAIN4/logs ./run_tests.sh --small
 
 # line rate against home latency, for the tracker table
 sweep: $(BIN)

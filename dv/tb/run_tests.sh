@@ -13,6 +13,8 @@ COVER_PREFIX=${COVER_PREFIX:-tb}
 list=$LIST_DIR/tests.list
 if [ "${1:-}" = "--full" ]; then
   list=$LIST_DIR/tests_full.list
+elif [ "${1:-}" = "--small" ]; then
+  list=$LIST_DIR/tests_small.list
 fi
 
 if [ ! -x "$BIN" ]; then
