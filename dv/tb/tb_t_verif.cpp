@@ -99,7 +99,7 @@ void expect_idle(Env& env, const char* when) {
 }  // namespace
 
 // reads on the writing ID served from committed lines whose write data is held, pairs of reads
-// of one line, the lines posted while reads still hold them, then every tracker needed again
+// of one line, the lines posted while reads still hold their slots, then every tracker needed again
 TB_TEST(t_reads_pinned, 2000000) {
   start(env);
   AxiMaster& axi = env.axi;
@@ -162,7 +162,7 @@ TB_TEST(t_reads_pinned, 2000000) {
     read_lines += 2;
     env.step(400);
 
-    // the lines post while reads still wait for R, and new lines take the freed slots
+    // the lines post while reads still wait for R, and new lines take the slots that reads do not hold
     hold.release();
     axi.config().r_ready_percent = 5;
     for (int k = 0; k < 16; k++) axi.write(axi.make_lines(40 + k % 4, 0xC80000 + 0x1000 * round + 8 * k, 8, 0, rng));
