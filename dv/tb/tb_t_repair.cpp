@@ -277,6 +277,18 @@ void early_answer(Env& env, int op, bool same_cycle) {
     injected = cycle;
     env.home.inject(op, tag, decoy, true);
   });
+
+  // the pins of the injection cycle, seen in the cycle after
+  bool stray_taken = false;
+  env.tickers.push_back([&](uint64_t cycle) {
+    if (!injected || cycle != injected + 1) return;
+    const Ports& pins = env.ports();
+    if (op == kReqOwn) {
+      stray_taken = pins.i_hp_rsp_valid && pins.o_hp_rsp_ready && pins.i_hp_rsp_tag == tag;
+    } else {
+      stray_taken = pins.i_hp_rd_valid && pins.o_hp_rd_ready && pins.i_hp_rd_tag == tag;
+    }
+  });
   env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
     if (event.line == line && event.op == op && !taken) taken = cycle;
   });
@@ -312,6 +324,8 @@ void early_answer(Env& env, int op, bool same_cycle) {
   if (!env.run_until([&] { return injected && env.cycle() > injected + 1; }, 2000, "request shown")) return;
   env.step(4);
 
+  expect(env, stray_taken, "the stray %s was not handshaken in cycle %llu", name, ull(injected));
+
   // the stray's effects, before the request's own answer can come
   uint32_t perr = env.apb_read(kRegPerrStatus);
   uint32_t irq = env.apb_read(kRegIrqStatus);
@@ -332,6 +346,8 @@ void early_answer(Env& env, int op, bool same_cycle) {
   expect(env, perr_total == 1, "PERR counted %llu in all, only the stray %s expected", ull(perr_total), name);
   expect(env, taken && answered > taken, "request taken at cycle %llu, its own answer at %llu", ull(taken),
          ull(answered));
+  expect(env, same_cycle ? taken == injected : taken > injected, "stray %s at cycle %llu, request taken at %llu", name,
+         ull(injected), ull(taken));
   if (op == kReqRdOnce) {
     const Line& memory = env.home.memory(line);
     bool ok = reads.beats.size() == 1 && reads.beats[0] == memory && reads.cycles[0] > answered;
