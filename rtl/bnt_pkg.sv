@@ -122,7 +122,6 @@ package bnt_pkg;
     logic               committed;
     logic               posted;
     logic               unlinked;
-    logic               pinned;
   } trk_t;
 
   // stash steering window

@@ -64,12 +64,6 @@ module bnt_trk
     input logic [  TW-1:0] i_post_idx,
     input logic [NTRK-1:0] i_unlink,
 
-    // reads
-    input logic          i_pin_valid,
-    input logic [TW-1:0] i_pin_idx,
-    input logic          i_unpin_valid,
-    input logic [TW-1:0] i_unpin_idx,
-
     // release
     output logic              o_rel_valid,
     output logic [    TW-1:0] o_rel_idx,
@@ -116,7 +110,7 @@ module bnt_trk
       act_vec[i]  = trk_r[i].act;
       tail_vec[i] = trk_r[i].tail;
       wait_vec[i] = trk_r[i].wait_pred;
-      rel_cand[i] = trk_r[i].act && trk_r[i].posted && trk_r[i].unlinked && !trk_r[i].pinned;
+      rel_cand[i] = trk_r[i].act && trk_r[i].posted && trk_r[i].unlinked;
     end
   end
 
@@ -130,8 +124,6 @@ module bnt_trk
       .o_free_vld (free_vld),
       .o_free_idx (free_idx),
       .i_rel_cand (rel_cand),
-      .i_pin_valid(i_pin_valid),
-      .i_pin_idx  (i_pin_idx),
       .o_rel_valid(rel_valid),
       .o_rel_idx  (rel_idx)
   );
@@ -189,8 +181,6 @@ module bnt_trk
       logic hit_rereq;
       logic hit_commit;
       logic hit_post;
-      logic hit_pin;
-      logic hit_unpin;
       logic upg_now;
       logic starved_now;
       logic [1:0] losses_now;
@@ -209,8 +199,6 @@ module bnt_trk
       hit_rereq = i_rereq_valid && (i_rereq_idx == TW'(i));
       hit_commit = i_commit_valid && (i_commit_idx == TW'(i));
       hit_post = i_post_valid && (i_post_idx == TW'(i));
-      hit_pin = i_pin_valid && (i_pin_idx == TW'(i));
-      hit_unpin = i_unpin_valid && (i_unpin_idx == TW'(i));
 
       trk_nxt[i] = trk_r[i];
       pred_nxt[i] = pred_r[i];
@@ -284,7 +272,7 @@ module bnt_trk
         end
       end
 
-      // ordering and reads
+      // ordering
       if (hit_commit) begin
         trk_nxt[i].committed = 1'b1;
       end
@@ -293,11 +281,6 @@ module bnt_trk
       end
       if (i_unlink[i]) begin
         trk_nxt[i].unlinked = 1'b1;
-      end
-      if (hit_pin) begin
-        trk_nxt[i].pinned = 1'b1;
-      end else if (hit_unpin) begin
-        trk_nxt[i].pinned = 1'b0;
       end
 
       // release
@@ -353,7 +336,6 @@ module bnt_trk
         trk_r[i].committed  <= 1'b0;
         trk_r[i].posted     <= 1'b0;
         trk_r[i].unlinked   <= 1'b0;
-        trk_r[i].pinned     <= 1'b0;
       end
     end
   end
@@ -464,20 +446,14 @@ module bnt_trk
       i_post_valid |-> trk_r[i_post_idx].act && trk_r[i_post_idx].committed);
   a_unlink_act :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_unlink & ~act_vec) == '0);
-  a_pin_act :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pin_valid |-> trk_r[i_pin_idx].act);
-  a_unpin_pinned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_unpin_valid |-> trk_r[i_unpin_idx].act && trk_r[i_unpin_idx].pinned);
-  a_pin_unpin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pin_valid && i_unpin_valid |-> i_pin_idx != i_unpin_idx);
 
   // release and links
+  // a read that copies the line pins the line's data slot in bnt_buf, not the tracker, so
+  // release never waits for a read
   a_rel_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rel_valid |-> trk_r[o_rel_idx].act && trk_r[o_rel_idx].posted &&
-      trk_r[o_rel_idx].unlinked && !trk_r[o_rel_idx].pinned);
+      trk_r[o_rel_idx].unlinked);
   a_rel_posted_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_post_valid |=> !(o_rel_valid && o_rel_idx == $past(

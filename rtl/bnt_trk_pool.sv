@@ -12,10 +12,8 @@ module bnt_trk_pool
     output logic          o_free_vld,
     output logic [TW-1:0] o_free_idx,
 
-    // release candidates and pin of the picked tracker
+    // release candidates
     input logic [NTRK-1:0] i_rel_cand,
-    input logic            i_pin_valid,
-    input logic [  TW-1:0] i_pin_idx,
 
     output logic          o_rel_valid,
     output logic [TW-1:0] o_rel_idx
@@ -55,9 +53,6 @@ module bnt_trk_pool
   logic [    TW-1:0] rel_gnt_idx;
   logic              rel_vld_r;
   logic [    TW-1:0] rel_idx_r;
-  logic              rel_kept;
-  logic              pin_vld_r;
-  logic [    TW-1:0] pin_idx_r;
 
   // pick within the registered group
   // The free pool is searched in two levels so that no 128-wide pick sits in one cycle. The
@@ -176,8 +171,8 @@ module bnt_trk_pool
   assign o_free_idx = pf_idx_r;
 
   // release pick, one cycle ahead
-  // a pin in the pick cycle is not masked here, because it arrives too late for the
-  // arbiter. It is registered and cancels the release instead.
+  // The tracker picked in the previous cycle is released in this one and is still a
+  // candidate, so it is masked.
   always_comb begin
     rel_cand = i_rel_cand;
     if (rel_vld_r) begin
@@ -201,21 +196,15 @@ module bnt_trk_pool
     if (!i_rst_n) begin
       rel_vld_r <= 1'b0;
       rel_idx_r <= '0;
-      pin_vld_r <= 1'b0;
-      pin_idx_r <= '0;
     end else begin
       rel_vld_r <= rel_gnt_vld;
       rel_idx_r <= rel_gnt_idx;
-      pin_vld_r <= i_pin_valid;
-      pin_idx_r <= i_pin_idx;
     end
   end
 
-  // a pin in the pick or the release cycle keeps the tracker
-  assign rel_kept = (i_pin_valid && (i_pin_idx == rel_idx_r)) ||
-      (pin_vld_r && (pin_idx_r == rel_idx_r));
-  assign o_rel_valid = rel_vld_r && !rel_kept;
-  assign o_rel_idx = rel_idx_r;
+  // a picked tracker is always released, since a read never keeps it
+  assign o_rel_valid = rel_vld_r;
+  assign o_rel_idx   = rel_idx_r;
 
   logic unused_gnt;
   assign unused_gnt = ^rel_gnt;
