@@ -22,6 +22,10 @@ module bnt_buf
     input  logic [SLOT_W-1:0] i_rel_old_slot,
     input  logic              i_rfree_valid,
     input  logic [SLOT_W-1:0] i_rfree_slot,
+    input  logic              i_pin_valid,
+    input  logic [SLOT_W-1:0] i_pin_slot,
+    input  logic              i_unpin_valid,
+    input  logic [SLOT_W-1:0] i_unpin_slot,
 
     // write port: inbound data
     input logic              i_ind_valid,
@@ -92,6 +96,8 @@ module bnt_buf
   logic [SLOT_W-1:0] old_offer_idx_r;
   logic              read_offer_vld_r;
   logic [SLOT_W-1:0] read_offer_idx_r;
+  logic [ NSLOT-1:0] pin_r;
+  logic [ NSLOT-1:0] kept_r;
 
   logic              above_data;
   logic              above_read;
@@ -106,10 +112,15 @@ module bnt_buf
   logic              read_offer_load;
   logic              old_offer_return;
   logic              read_offer_return;
+  logic [ NSLOT-1:0] pin_set;
+  logic [ NSLOT-1:0] unpin_clr;
+  logic              rel_data_keep;
+  logic              rel_data_ret;
+  logic              unpin_ret;
   logic [ NSLOT-1:0] free_set;
   logic [ NSLOT-1:0] free_clr;
   logic [       1:0] take_cnt;
-  logic [       1:0] free_cnt_add;
+  logic [       2:0] free_cnt_add;
   logic [ CNT_W-1:0] free_cnt_base;
   logic [ CNT_W-1:0] free_cnt_nxt;
 
@@ -141,10 +152,37 @@ module bnt_buf
   assign free_clr = (data_offer_load ? pick_low : '0) | (old_offer_load ? pick_second : '0) |
       (read_offer_load ? pick_high : '0);
 
+  // pinned slots
+  // A read that copies a committed line pins the line's data slot, and several reads may pin
+  // one slot; bnt_rd unpins it when the last of them has been read out. A release of a pinned
+  // data slot keeps it out of the pool (kept) until the unpin returns it. An unpin in the
+  // release's cycle returns the slot at the release. A pin names the data slot of a
+  // committed, unposted tracker, which is released two cycles after the pin at the earliest.
+  // A pin never lowers the free count, because the slot was a write's and stays held.
+  assign pin_set = i_pin_valid ? decode(i_pin_slot) : '0;
+  assign unpin_clr = i_unpin_valid ? decode(i_unpin_slot) : '0;
+  assign rel_data_keep = i_rel_valid && pin_r[i_rel_data_slot] &&
+      !(i_unpin_valid && (i_unpin_slot == i_rel_data_slot));
+  assign rel_data_ret = i_rel_valid && !rel_data_keep;
+  assign unpin_ret = i_unpin_valid && kept_r[i_unpin_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pin_r  <= '0;
+      kept_r <= '0;
+    end else begin
+      pin_r  <= (pin_r & ~unpin_clr) | pin_set;
+      kept_r <= (kept_r & ~unpin_clr) | (rel_data_keep ? decode(i_rel_data_slot) : '0);
+    end
+  end
+
   always_comb begin
     free_set = '0;
-    if (i_rel_valid) begin
+    if (rel_data_ret) begin
       free_set = free_set | decode(i_rel_data_slot);
+    end
+    if (unpin_ret) begin
+      free_set = free_set | decode(i_unpin_slot);
     end
     if (i_rel_valid && i_rel_old_vld) begin
       free_set = free_set | decode(i_rel_old_slot);
@@ -161,7 +199,8 @@ module bnt_buf
   end
 
   assign take_cnt = 2'(i_wslot_take) + 2'(i_oslot_take) + 2'(i_rslot_take);
-  assign free_cnt_add = 2'(i_rel_valid) + 2'(i_rel_valid && i_rel_old_vld) + 2'(i_rfree_valid);
+  assign free_cnt_add = 3'(rel_data_ret) + 3'(i_rel_valid && i_rel_old_vld) +
+      3'(i_rfree_valid) + 3'(unpin_ret);
 
   // free count, the late takes only select
   assign free_cnt_base = free_cnt_r + CNT_W'(free_cnt_add);
@@ -405,18 +444,52 @@ module bnt_buf
 
   a_rel_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rel_valid |-> !free_r[i_rel_data_slot] && !offered[i_rel_data_slot]);
+    i_rel_valid |-> !free_r[i_rel_data_slot] && !offered[i_rel_data_slot] &&
+      !kept_r[i_rel_data_slot]);
   a_rel_old_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rel_valid && i_rel_old_vld |-> !free_r[i_rel_old_slot] && !offered[i_rel_old_slot]);
+    i_rel_valid && i_rel_old_vld |-> !free_r[i_rel_old_slot] && !offered[i_rel_old_slot] &&
+      !pin_r[i_rel_old_slot] && (i_rel_old_slot != i_rel_data_slot));
   a_rfree_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rfree_valid |-> !free_r[i_rfree_slot] && !offered[i_rfree_slot] && rd_held_r != '0);
+    i_rfree_valid |-> !free_r[i_rfree_slot] && !offered[i_rfree_slot] && !pin_r[i_rfree_slot] &&
+      rd_held_r != '0);
   a_frees_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       free_set
-  ) == (32'(i_rel_valid) + 32'(i_rel_valid && i_rel_old_vld) + 32'(i_rfree_valid) +
-        32'(old_offer_return) + 32'(read_offer_return)));
+  ) == (32'(rel_data_ret) + 32'(i_rel_valid && i_rel_old_vld) + 32'(i_rfree_valid) +
+        32'(unpin_ret) + 32'(old_offer_return) + 32'(read_offer_return)));
+
+  // pins: a pin names a slot that a tracker holds, never meets the release of its slot, and
+  // is let go once; a pinned slot is held, never free or offered, and a kept slot is pinned
+  a_pin_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pin_valid |-> !free_r[i_pin_slot] && !offered[i_pin_slot] && !kept_r[i_pin_slot]);
+  a_pin_not_rel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pin_valid && i_rel_valid |-> (i_pin_slot != i_rel_data_slot) &&
+      !(i_rel_old_vld && (i_pin_slot == i_rel_old_slot)));
+  // the tracker of a pinned slot posts no earlier than the pin's cycle and is released two
+  // cycles after its post at the earliest, so not in the cycle after the pin either
+  a_pin_rel_later :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pin_valid |=> !(i_rel_valid && (i_rel_data_slot == $past(
+      i_pin_slot
+  ))));
+  a_unpin_pinned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unpin_valid |-> pin_r[i_unpin_slot]);
+  a_pin_unpin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pin_valid && i_unpin_valid |-> i_pin_slot != i_unpin_slot);
+  a_unpin_rfree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_unpin_valid && i_rfree_valid));
+  a_pinned_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pin_r & (free_r | offered)) == '0);
+  a_kept_pinned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (kept_r & ~pin_r) == '0);
+  a_pinned_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_ind_valid && pin_r[i_ind_slot]) && !(wseg_wr && pin_r[i_wseg_slot]));
 
   a_read_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_held_r <= RD_MAX);

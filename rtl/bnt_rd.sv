@@ -17,7 +17,7 @@ module bnt_rd
     output logic [ DATA_W-1:0] o_rdat_data,
     output logic               o_rdat_poison,
 
-    // tracker lookup and pins
+    // tracker lookup
     output logic               o_rlook_valid,
     input  logic               i_rlook_ready,
     output logic [LADDR_W-1:0] o_rlook_laddr,
@@ -26,10 +26,12 @@ module bnt_rd
     input  logic [     TW-1:0] i_rlook_idx,
     input  trk_t               i_trk        [NTRK],
     input  logic               i_post_valid,
-    output logic               o_pin_valid,
-    output logic [     TW-1:0] o_pin_idx,
-    output logic               o_unpin_valid,
-    output logic [     TW-1:0] o_unpin_idx,
+
+    // slot pins
+    output logic              o_pin_valid,
+    output logic [SLOT_W-1:0] o_pin_slot,
+    output logic              o_unpin_valid,
+    output logic [SLOT_W-1:0] o_unpin_slot,
 
     // read slots and buffer reads
     input  logic              i_rslot_vld,
@@ -153,7 +155,6 @@ module bnt_rd
   logic                        got_vld_r;
   logic                        got_buf_r;
   logic                        got_poison_r;
-  logic       [        TW-1:0] got_trk_r;
   logic       [    SLOT_W-1:0] got_slot_r;
   logic       [ OUT_CNT_W-1:0] out_count;
   logic       [     OUT_W-1:0] out_data;
@@ -232,8 +233,10 @@ module bnt_rd
   assign hit_buf = i_rlook_hit && buf_vec[i_rlook_idx];
   assign hit_wait = i_rlook_hit && wait_vec[i_rlook_idx];
 
+  // a copy pins the line's data slot, not the tracker, so the tracker is released at its
+  // post as usual and a later write of the line never waits for R
   assign o_pin_valid = i_rlook_done && hit_buf;
-  assign o_pin_idx = i_rlook_idx;
+  assign o_pin_slot = i_trk[i_rlook_idx].data_slot;
 
   // lines leave ENT_NEED in the order they entered it, not in ar order. A line whose
   // awaited tracker posts looks up again and can enter after younger lines, and it must not
@@ -386,7 +389,7 @@ module bnt_rd
         trk_r[e] <= i_rlook_idx;
       end
       if (i_rlook_done && hit_buf && (pend_entry == RD_W'(e))) begin
-        slot_r[e]     <= i_trk[i_rlook_idx].data_slot;
+        slot_r[e]     <= o_pin_slot;
         from_buf_r[e] <= 1'b1;
         poison_r[e]   <= 1'b0;
       end
@@ -407,7 +410,7 @@ module bnt_rd
     end
   end
 
-  // line read out, then its slot or pin is let go
+  // line read out, then its read slot or its pin is let go
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       got_vld_r <= 1'b0;
@@ -422,23 +425,23 @@ module bnt_rd
     if (head_gnt) begin
       got_buf_r    <= from_buf_r[head_r];
       got_poison_r <= poison_r[head_r];
-      got_trk_r    <= trk_r[head_r];
       got_slot_r   <= slot_r[head_r];
     end
   end
 
-  // a tracker pinned by several entries is let go by the last of them
+  // a slot pinned by several entries is let go by the last of them. Slots are compared, not
+  // trackers: a tracker index is reused after its release, and a pinned slot is not.
   always_comb begin
-    pin_shared = o_pin_valid && (o_pin_idx == got_trk_r);
+    pin_shared = o_pin_valid && (o_pin_slot == got_slot_r);
     for (int e = 0; e < NUM_RD; e++) begin
-      if ((state_r[e] == ENT_READY) && from_buf_r[e] && (trk_r[e] == got_trk_r)) begin
+      if ((state_r[e] == ENT_READY) && from_buf_r[e] && (slot_r[e] == got_slot_r)) begin
         pin_shared = 1'b1;
       end
     end
   end
 
   assign o_unpin_valid = got_vld_r && got_buf_r && !pin_shared;
-  assign o_unpin_idx   = got_trk_r;
+  assign o_unpin_slot  = got_slot_r;
   assign o_rfree_valid = got_vld_r && !got_buf_r;
   assign o_rfree_slot  = got_slot_r;
 
@@ -476,7 +479,7 @@ module bnt_rd
           i_trk[t].tail, i_trk[t].wait_pred, i_trk[t].own, i_trk[t].need_d, i_trk[t].upg,
           i_trk[t].old_vld, i_trk[t].old_slot, i_trk[t].old_here, i_trk[t].data_done,
           i_trk[t].be_only, i_trk[t].wpoison, i_trk[t].opoison, i_trk[t].losses,
-          i_trk[t].starved, i_trk[t].rereq_wait, i_trk[t].unlinked, i_trk[t].pinned});
+          i_trk[t].starved, i_trk[t].rereq_wait, i_trk[t].unlinked});
     end
   end
 
@@ -545,8 +548,25 @@ module bnt_rd
   ));
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) got_vld_r |-> 32'(out_count) < OUT_DEPTH);
-  a_unpin_pinned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unpin_valid |-> i_trk[o_unpin_idx].pinned);
+  // an entry holds a read slot or pins a data slot, and a pinned slot is never a read slot
+  logic [NUM_RD-1:0] pin_held;
+  logic              pin_read_clash;
+
+  always_comb begin
+    pin_read_clash = 1'b0;
+    for (int e = 0; e < NUM_RD; e++) begin
+      pin_held[e] = (state_r[e] == ENT_READY) && from_buf_r[e];
+    end
+    for (int e = 0; e < NUM_RD; e++) begin
+      for (int f = 0; f < NUM_RD; f++) begin
+        if (pin_held[e] && slot_held[f] && (slot_r[e] == slot_r[f])) begin
+          pin_read_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pin_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pin_read_clash);
 
 endmodule
