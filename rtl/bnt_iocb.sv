@@ -225,9 +225,9 @@ module bnt_iocb
   logic                   rlook_hit;
   logic    [      TW-1:0] rlook_idx;
   logic                   pin_valid;
-  logic    [      TW-1:0] pin_idx;
+  logic    [  SLOT_W-1:0] pin_slot;
   logic                   unpin_valid;
-  logic    [      TW-1:0] unpin_idx;
+  logic    [  SLOT_W-1:0] unpin_slot;
   logic                   rslot_vld;
   logic    [  SLOT_W-1:0] rslot_idx;
   logic                   rslot_take;
@@ -387,10 +387,6 @@ module bnt_iocb
       .i_post_valid    (post_valid),
       .i_post_idx      (post_idx),
       .i_unlink        (unlink),
-      .i_pin_valid     (pin_valid),
-      .i_pin_idx       (pin_idx),
-      .i_unpin_valid   (unpin_valid),
-      .i_unpin_idx     (unpin_idx),
       .o_rel_valid     (rel_valid),
       .o_rel_idx       (rel_idx),
       .o_rel_data_slot (rel_data_slot),
@@ -561,6 +557,10 @@ module bnt_iocb
       .i_rel_old_slot (rel_old_slot),
       .i_rfree_valid  (rfree_valid),
       .i_rfree_slot   (rfree_slot),
+      .i_pin_valid    (pin_valid),
+      .i_pin_slot     (pin_slot),
+      .i_unpin_valid  (unpin_valid),
+      .i_unpin_slot   (unpin_slot),
       .i_ind_valid    (ind_valid),
       .i_ind_slot     (ind_slot),
       .i_ind_data     (ind_data),
@@ -605,9 +605,9 @@ module bnt_iocb
       .i_trk        (trk),
       .i_post_valid (post_valid),
       .o_pin_valid  (pin_valid),
-      .o_pin_idx    (pin_idx),
+      .o_pin_slot   (pin_slot),
       .o_unpin_valid(unpin_valid),
-      .o_unpin_idx  (unpin_idx),
+      .o_unpin_slot (unpin_slot),
       .i_rslot_vld  (rslot_vld),
       .i_rslot_idx  (rslot_idx),
       .o_rslot_take (rslot_take),

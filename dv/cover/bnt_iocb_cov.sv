@@ -82,8 +82,13 @@ module bnt_iocb_cov
     input logic                   i_oslot_take,
     input logic                   i_rslot_take,
     input logic                   i_rel_valid,
+    input logic    [  SLOT_W-1:0] i_rel_slot,
     input logic                   i_rel_old_vld,
     input logic                   i_rfree_valid,
+    input logic                   i_pin_valid,
+    input logic    [  SLOT_W-1:0] i_pin_slot,
+    input logic                   i_unpin_valid,
+    input logic    [  SLOT_W-1:0] i_unpin_slot,
     input logic                   i_rbuf_req,
     input logic                   i_rbuf_gnt,
     input logic                   i_rd_home_ev,
@@ -574,17 +579,40 @@ module bnt_iocb_cov
     end
   end
 
-  // slot pool, counted from the takes and returns
-  logic [FREE_W-1:0] free_r;
-  logic              old_wait;
+  // slot pool, counted from the takes and returns. A data slot that a read has pinned stays
+  // out of the pool at its tracker's release (kept) and returns at the unpin.
+  logic [  FREE_W-1:0] free_r;
+  logic                old_wait;
+  logic [NUM_SLOT-1:0] pinned_r;
+  logic [NUM_SLOT-1:0] kept_r;
+  logic                rel_kept;
+  logic                rel_ret;
+  logic                unpin_ret;
+
+  assign rel_kept = i_rel_valid && pinned_r[i_rel_slot] &&
+      !(i_unpin_valid && i_unpin_slot == i_rel_slot);
+  assign rel_ret = i_rel_valid && !rel_kept;
+  assign unpin_ret = i_unpin_valid && kept_r[i_unpin_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r <= FREE_W'(NUM_SLOT);
+      free_r   <= FREE_W'(NUM_SLOT);
+      pinned_r <= '0;
+      kept_r   <= '0;
     end else begin
-      free_r <= free_r + FREE_W'(i_rel_valid) + FREE_W'(i_rel_valid && i_rel_old_vld) +
-          FREE_W'(i_rfree_valid) - FREE_W'(i_wslot_take) - FREE_W'(i_oslot_take) -
-          FREE_W'(i_rslot_take);
+      free_r <= free_r + FREE_W'(rel_ret) + FREE_W'(i_rel_valid && i_rel_old_vld) +
+          FREE_W'(i_rfree_valid) + FREE_W'(unpin_ret) - FREE_W'(i_wslot_take) -
+          FREE_W'(i_oslot_take) - FREE_W'(i_rslot_take);
+      if (i_unpin_valid) begin
+        pinned_r[i_unpin_slot] <= 1'b0;
+        kept_r[i_unpin_slot]   <= 1'b0;
+      end
+      if (i_pin_valid) begin
+        pinned_r[i_pin_slot] <= 1'b1;
+      end
+      if (rel_kept) begin
+        kept_r[i_rel_slot] <= 1'b1;
+      end
     end
   end
 
@@ -596,9 +624,19 @@ module bnt_iocb_cov
 
   cg_pool pool_cg = new();
 
+  // a tracker released while a read holds its slot, and the slot's return at the unpin
+  covergroup cg_pin with function sample (logic kept, logic returned);
+    option.per_instance = 0;
+    cp_release_kept: coverpoint kept {bins kept = {1};}
+    cp_unpin_return: coverpoint returned {bins returned = {1};}
+  endgroup
+
+  cg_pin pin_cg = new();
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n && run_r) begin
       pool_cg.sample(free_r, i_beonly_valid);
+      pin_cg.sample(rel_kept, unpin_ret);
     end
   end
 

@@ -59,10 +59,6 @@ module tb_trk;
   logic                  post_valid;
   logic    [     TW-1:0] post_idx;
   logic    [   NTRK-1:0] unlink;
-  logic                  pin_valid;
-  logic    [     TW-1:0] pin_idx;
-  logic                  unpin_valid;
-  logic    [     TW-1:0] unpin_idx;
   logic                  rel_valid;
   logic    [     TW-1:0] rel_idx;
   logic    [ SLOT_W-1:0] rel_data_slot;
@@ -116,10 +112,6 @@ module tb_trk;
       .i_post_valid    (post_valid),
       .i_post_idx      (post_idx),
       .i_unlink        (unlink),
-      .i_pin_valid     (pin_valid),
-      .i_pin_idx       (pin_idx),
-      .i_unpin_valid   (unpin_valid),
-      .i_unpin_idx     (unpin_idx),
       .o_rel_valid     (rel_valid),
       .o_rel_idx       (rel_idx),
       .o_rel_data_slot (rel_data_slot),
@@ -187,7 +179,7 @@ module tb_trk;
   int cov_b2b;
   int cov_rel_look;
   int cov_rel_link;
-  int cov_keep;
+  int cov_rel_soon;
   int cov_upg_loss;
   int cov_starve;
   int cov_cut;
@@ -236,8 +228,6 @@ module tb_trk;
     commit_valid = 0;
     post_valid = 0;
     unlink = '0;
-    pin_valid = 0;
-    unpin_valid = 0;
   endtask
 
   // events for the next edge, chosen from the reference table
@@ -266,7 +256,7 @@ module tb_trk;
       end else if (chance(80)) begin
         // line of a tail that may release during the lookup
         for (int i = 0; i < NTRK; i++) begin
-          v[i] = m[i].act && m[i].tail && m[i].posted && m[i].unlinked && !m[i].pinned;
+          v[i] = m[i].act && m[i].tail && m[i].posted && m[i].unlinked;
         end
         k = pick(v);
         if (k >= 0) alloc_seg.laddr = m[k].laddr;
@@ -365,18 +355,6 @@ module tb_trk;
     end
     for (int i = 0; i < NTRK; i++) v[i] = m[i].act && !m[i].unlinked && chance(2);
     unlink = unlink | v;
-
-    // pins, often on a tracker that could release now
-    for (int i = 0; i < NTRK; i++) begin
-      v[i] = m[i].act && m[i].committed && (!m[i].posted || (m[i].unlinked && !m[i].pinned));
-    end
-    k = chance(8) ? pick(v) : -1;
-    pin_valid = k >= 0;
-    pin_idx = TW'(k);
-    for (int i = 0; i < NTRK; i++) v[i] = m[i].act && m[i].pinned && i != k;
-    k = chance(20) ? pick(v) : -1;
-    unpin_valid = k >= 0;
-    unpin_idx = TW'(k);
   endtask
 
   bit alloc_ready_seen;
@@ -429,7 +407,7 @@ module tb_trk;
         for (int i = 0; i < NTRK; i++)
         if (m[i].act && !m[i].wait_pred)
           $display(
-              "trk %0d own %0d upg %0b dd %0b full %0b cov %0b nd %0b oh %0b be %0b st %0b rw %0b cm %0b po %0b ul %0b pin %0b",
+              "trk %0d own %0d upg %0b dd %0b full %0b cov %0b nd %0b oh %0b be %0b st %0b rw %0b cm %0b po %0b ul %0b",
               i,
               m[i].own,
               m[i].upg,
@@ -443,8 +421,7 @@ module tb_trk;
               m[i].rereq_wait,
               m[i].committed,
               m[i].posted,
-              m[i].unlinked,
-              m[i].pinned
+              m[i].unlinked
           );
         $fatal(1, "cycle %0d: allocation hung", cycle);
       end
@@ -473,19 +450,20 @@ module tb_trk;
       end
 
       // release legality and liveness
+      // Release needs posted and unlinked alone, since a read pins a slot and not a tracker.
+      // It comes two cycles after the post at the earliest.
       if (rel_valid) begin
-        if (!(m[rel_idx].act && m[rel_idx].posted && m[rel_idx].unlinked && !m[rel_idx].pinned))
+        if (!(m[rel_idx].act && m[rel_idx].posted && m[rel_idx].unlinked))
           `TB_ERR($sformatf("release of trk %0d not ready", rel_idx))
-        if (pin_valid && pin_idx == rel_idx) `TB_ERR("release of a tracker pinned this cycle")
         if (mpost_cyc[rel_idx] >= cycle - 1) `TB_ERR("release without posted visible")
+        if (mpost_cyc[rel_idx] == cycle - 2) cov_rel_soon++;
         if (rel_data_slot !== m[rel_idx].data_slot || rel_old_vld !== m[rel_idx].old_vld ||
             (m[rel_idx].old_vld && rel_old_slot !== m[rel_idx].old_slot))
           `TB_ERR("release slots")
       end
       for (int i = 0; i < NTRK; i++) begin
-        melig[i] = (m[i].act && m[i].posted && m[i].unlinked && !m[i].pinned) ? melig[i] + 1 : 0;
+        melig[i] = (m[i].act && m[i].posted && m[i].unlinked) ? melig[i] + 1 : 0;
         if (melig[i] > REL_LIMIT) $fatal(1, "cycle %0d: trk %0d never released", cycle, i);
-        if (pin_valid && rel_valid && pin_idx == TW'(i) && melig[i] > 1) cov_keep++;
       end
 
       // next reference state
@@ -573,8 +551,6 @@ module tb_trk;
         mpost_cyc[post_idx] = cycle;
       end
       for (int i = 0; i < NTRK; i++) if (unlink[i]) nx[i].unlinked = 1;
-      if (pin_valid) nx[pin_idx].pinned = 1;
-      if (unpin_valid) nx[unpin_idx].pinned = 0;
 
       // release
       if (rel_valid) begin
@@ -703,8 +679,8 @@ module tb_trk;
     repeat (4) @(negedge clk);
 
     if ($test$plusargs("verbose")) begin
-      $display("allocs %0d lookups %0d chain3 %0d b2b %0d rel_look %0d rel_link %0d keep %0d",
-               allocs, rlooks, cov_chain3, cov_b2b, cov_rel_look, cov_rel_link, cov_keep);
+      $display("allocs %0d lookups %0d chain3 %0d b2b %0d rel_look %0d rel_link %0d rel_soon %0d",
+               allocs, rlooks, cov_chain3, cov_b2b, cov_rel_look, cov_rel_link, cov_rel_soon);
       $display("upg_loss %0d starve %0d cut %0d", cov_upg_loss, cov_starve, cov_cut);
     end
     if (cov_first_alloc != resets + 1) `TB_ERR("first cycle after reset not driven")
@@ -712,7 +688,7 @@ module tb_trk;
     if (cov_b2b == 0) `TB_ERR("back-to-back allocation on one line not seen")
     if (cov_rel_look == 0) `TB_ERR("predecessor released during the lookup not seen")
     if (cov_rel_link == 0) `TB_ERR("predecessor released in the link cycle not seen")
-    if (cov_keep == 0) `TB_ERR("pin keeping a release not seen")
+    if (cov_rel_soon == 0) `TB_ERR("release two cycles after the post not seen")
     if (cov_starve == 0) `TB_ERR("starved grant commit not seen")
     if (cov_cut == 0) `TB_ERR("cut-through commit not seen")
     if (rlooks == 0) `TB_ERR("no read lookups")
