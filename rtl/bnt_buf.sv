@@ -485,11 +485,14 @@ module bnt_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_unpin_valid && i_rfree_valid));
   a_pinned_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pin_r & (free_r | offered)) == '0);
+  // every read entry pins at most one slot, so a slot whose unpin is lost shows here
+  a_pins_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pin_r) <= NUM_RD);
   a_kept_pinned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (kept_r & ~pin_r) == '0);
   a_pinned_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_ind_valid && pin_r[i_ind_slot]) && !(wseg_wr && pin_r[i_wseg_slot]));
+    !(i_ind_valid && pin_r[i_ind_slot]) && !(i_wseg_valid && pin_r[i_wseg_slot]));
 
   a_read_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_held_r <= RD_MAX);

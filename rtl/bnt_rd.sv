@@ -569,4 +569,37 @@ module bnt_rd
   a_pin_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pin_read_clash);
 
+  // the slots left pinned are exactly those that an entry holds or that the line being read
+  // out lets go, so an unpin is neither lost nor early
+  logic [NUM_SLOT-1:0] pinned_r;
+  logic [NUM_SLOT-1:0] pin_holders;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pinned_r <= '0;
+    end else begin
+      if (o_unpin_valid) begin
+        pinned_r[o_unpin_slot] <= 1'b0;
+      end
+      if (o_pin_valid) begin
+        pinned_r[o_pin_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pin_holders = '0;
+    for (int e = 0; e < NUM_RD; e++) begin
+      if (pin_held[e]) begin
+        pin_holders[slot_r[e]] = 1'b1;
+      end
+    end
+    if (got_vld_r && got_buf_r) begin
+      pin_holders[got_slot_r] = 1'b1;
+    end
+  end
+
+  a_pins_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pinned_r == pin_holders);
+
 endmodule
