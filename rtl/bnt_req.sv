@@ -90,7 +90,8 @@ module bnt_req
   // per-tracker request kinds, from live state
   logic    [    NTRK-1:0] base_ok;
   logic    [    NTRK-1:0] norm_ok;
-  logic    [    NTRK-1:0] upg_ok;
+  logic    [    NTRK-1:0] held_d;
+  logic    [    NTRK-1:0] lost;
   logic    [    NTRK-1:0] want_d;
   logic    [    NTRK-1:0] slot_ok;
   logic    [    NTRK-1:0] chain_free;
@@ -185,17 +186,19 @@ module bnt_req
       slot_ok[i] = i_trk[i].old_vld || i_oslot_vld;
       chain_free[i] = !starve_busy_r[i_trk[i].chain[CW-1:0]];
       norm_ok[i] = base_ok[i] && (i_trk[i].own == OWN_IDLE) && !i_trk[i].starved;
-      upg_ok[i] = base_ok[i] && (i_trk[i].own == OWN_HELD) && !i_trk[i].upg &&
-          i_trk[i].data_done && i_trk[i].need_d && !i_trk[i].old_here && !i_trk[i].be_only &&
-          !i_trk[i].starved;
+      held_d[i] = base_ok[i] && (i_trk[i].own == OWN_HELD) && !i_trk[i].upg &&
+          i_trk[i].data_done && i_trk[i].need_d && !i_trk[i].old_here && !i_trk[i].be_only;
+      lost[i] = (i_trk[i].losses != '0);
 
       kind_own[i] = norm_ok[i] && !want_d[i];
       // old data is asked for once the line's own data is written, so every old-data slot
       // belongs to a line that can finish without more W
       kind_ownd[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && slot_ok[i];
       kind_fall[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && !slot_ok[i] && i_head[i];
-      kind_upg[i] = upg_ok[i] && slot_ok[i];
-      kind_give[i] = upg_ok[i] && !slot_ok[i] && i_head[i];
+      // a line that has lost ownership never upgrades, so its second loss cannot fall during
+      // an upgrade. It is marked be_only at once, head or not, and commits as it holds.
+      kind_upg[i] = held_d[i] && !lost[i] && slot_ok[i];
+      kind_give[i] = held_d[i] && (lost[i] || (!slot_ok[i] && i_head[i]));
       kind_starve[i] = base_ok[i] && (i_trk[i].own == OWN_IDLE) && i_trk[i].starved &&
           i_head[i] && i_trk[i].data_done && i_starve_ok && chain_free[i];
     end
@@ -509,10 +512,31 @@ module bnt_req
     o_starve_take |-> !starve_busy_r[sel_chain]);
   a_starve_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_starve_take |-> i_starve_ok);
+  a_upg_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && (i_trk[o_issue_idx].own == OWN_HELD) |->
+      (o_issue_op == REQ_OWN_D) && (i_trk[o_issue_idx].losses == '0));
+  a_starve_issue_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && i_trk[o_issue_idx].starved |-> (o_issue_op == REQ_OWN) && o_starve_take);
+  a_lost_give :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_beonly_valid && (i_trk[o_beonly_idx].own == OWN_HELD) && !i_head[o_beonly_idx] |->
+      i_trk[o_beonly_idx].losses != '0);
 
   // inbound rules
   a_ready_hi :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n |=> o_hp_rsp_ready && o_hp_rd_ready);
+
+  // starved trackers
+  generate
+    for (genvar g = 0; g < NTRK; g++) begin : g_trk_inv
+      a_starved_no_ownd :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_trk[g].act && i_trk[g].starved |-> !i_trk[g].upg && !pend_ownd_r[g] &&
+          !(req_vld_r && (req_op_r == REQ_OWN_D) && (req_tag_r == HP_TAG_W'(g))));
+    end
+  endgenerate
 
 endmodule
