@@ -166,6 +166,7 @@ module bnt_req
   logic                   rsp_ok;
   logic                   gd_ok;
   logic                   rdd_ok;
+  logic    [  NUM_RD-1:0] rd_wait_sent;
   logic                   rd_is_gd;
   logic    [NUM_PERR-1:0] perr_nxt;
   logic    [NUM_PERR-1:0] perr_r;
@@ -379,7 +380,16 @@ module bnt_req
 
   assign rsp_ok = rsp_hs && rsp_in_range && pend_own_r[rsp_idx];
   assign gd_ok = rd_hs && rd_is_gd && rd_in_range && pend_ownd_r[rd_idx];
-  assign rdd_ok = rd_hs && !rd_is_gd && rd_entry_in_range && i_rd_wait[rd_entry];
+  assign rdd_ok = rd_hs && !rd_is_gd && rd_entry_in_range && rd_wait_sent[rd_entry];
+
+  // bnt_rd marks an entry as waiting once its RD_ONCE is loaded, so the entry held in the
+  // request output register is masked until the cycle after its handshake
+  always_comb begin
+    rd_wait_sent = i_rd_wait;
+    if (req_vld_r && (req_op_r == REQ_RD_ONCE)) begin
+      rd_wait_sent[req_tag_r[RD_W-1:0]] = 1'b0;
+    end
+  end
 
   // grant events, one per channel
   assign o_grant_valid = rsp_ok;
@@ -528,6 +538,26 @@ module bnt_req
   a_ready_hi :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n |=> o_hp_rsp_ready && o_hp_rd_ready);
+  a_rdd_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rdd_valid |-> i_rd_wait[o_rdd_entry]);
+  a_rdd_after_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rdd_valid |-> !(req_vld_r && (req_op_r == REQ_RD_ONCE) &&
+      (req_tag_r[RD_W-1:0] == o_rdd_entry)));
+  a_rdd_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_hp_rd_valid && o_hp_rd_ready && (i_hp_rd_op == RDD_RD_DATA) && !o_rdd_valid |=>
+      o_perr[PERR_RD_DATA]);
+
+  generate
+    for (genvar g = 0; g < NUM_RD; g++) begin : g_rd_inv
+      // an entry starts to wait only as its RD_ONCE enters the request output register
+      a_rd_wait_start :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && !i_rd_wait[g] |=> !i_rd_wait[g] ||
+          (req_vld_r && (req_op_r == REQ_RD_ONCE) && (req_tag_r[RD_W-1:0] == RD_W'(g))));
+    end
+  endgenerate
 
   // starved trackers
   generate
