@@ -90,7 +90,8 @@ module bnt_req
   // per-tracker request kinds, from live state
   logic    [    NTRK-1:0] base_ok;
   logic    [    NTRK-1:0] norm_ok;
-  logic    [    NTRK-1:0] upg_ok;
+  logic    [    NTRK-1:0] held_d;
+  logic    [    NTRK-1:0] lost;
   logic    [    NTRK-1:0] want_d;
   logic    [    NTRK-1:0] slot_ok;
   logic    [    NTRK-1:0] chain_free;
@@ -165,6 +166,7 @@ module bnt_req
   logic                   rsp_ok;
   logic                   gd_ok;
   logic                   rdd_ok;
+  logic    [  NUM_RD-1:0] rd_wait_sent;
   logic                   rd_is_gd;
   logic    [NUM_PERR-1:0] perr_nxt;
   logic    [NUM_PERR-1:0] perr_r;
@@ -185,17 +187,19 @@ module bnt_req
       slot_ok[i] = i_trk[i].old_vld || i_oslot_vld;
       chain_free[i] = !starve_busy_r[i_trk[i].chain[CW-1:0]];
       norm_ok[i] = base_ok[i] && (i_trk[i].own == OWN_IDLE) && !i_trk[i].starved;
-      upg_ok[i] = base_ok[i] && (i_trk[i].own == OWN_HELD) && !i_trk[i].upg &&
-          i_trk[i].data_done && i_trk[i].need_d && !i_trk[i].old_here && !i_trk[i].be_only &&
-          !i_trk[i].starved;
+      held_d[i] = base_ok[i] && (i_trk[i].own == OWN_HELD) && !i_trk[i].upg &&
+          i_trk[i].data_done && i_trk[i].need_d && !i_trk[i].old_here && !i_trk[i].be_only;
+      lost[i] = (i_trk[i].losses != '0);
 
       kind_own[i] = norm_ok[i] && !want_d[i];
       // old data is asked for once the line's own data is written, so every old-data slot
       // belongs to a line that can finish without more W
       kind_ownd[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && slot_ok[i];
       kind_fall[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && !slot_ok[i] && i_head[i];
-      kind_upg[i] = upg_ok[i] && slot_ok[i];
-      kind_give[i] = upg_ok[i] && !slot_ok[i] && i_head[i];
+      // a line that has lost ownership never upgrades, so its second loss cannot fall during
+      // an upgrade. It is marked be_only at once, head or not, and commits as it holds.
+      kind_upg[i] = held_d[i] && !lost[i] && slot_ok[i];
+      kind_give[i] = held_d[i] && (lost[i] || (!slot_ok[i] && i_head[i]));
       kind_starve[i] = base_ok[i] && (i_trk[i].own == OWN_IDLE) && i_trk[i].starved &&
           i_head[i] && i_trk[i].data_done && i_starve_ok && chain_free[i];
     end
@@ -376,7 +380,16 @@ module bnt_req
 
   assign rsp_ok = rsp_hs && rsp_in_range && pend_own_r[rsp_idx];
   assign gd_ok = rd_hs && rd_is_gd && rd_in_range && pend_ownd_r[rd_idx];
-  assign rdd_ok = rd_hs && !rd_is_gd && rd_entry_in_range && i_rd_wait[rd_entry];
+  assign rdd_ok = rd_hs && !rd_is_gd && rd_entry_in_range && rd_wait_sent[rd_entry];
+
+  // bnt_rd marks an entry as waiting once its RD_ONCE is loaded, so the entry held in the
+  // request output register is masked until the cycle after its handshake
+  always_comb begin
+    rd_wait_sent = i_rd_wait;
+    if (req_vld_r && (req_op_r == REQ_RD_ONCE)) begin
+      rd_wait_sent[req_tag_r[RD_W-1:0]] = 1'b0;
+    end
+  end
 
   // grant events, one per channel
   assign o_grant_valid = rsp_ok;
@@ -509,10 +522,51 @@ module bnt_req
     o_starve_take |-> !starve_busy_r[sel_chain]);
   a_starve_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_starve_take |-> i_starve_ok);
+  a_upg_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && (i_trk[o_issue_idx].own == OWN_HELD) |->
+      (o_issue_op == REQ_OWN_D) && (i_trk[o_issue_idx].losses == '0));
+  a_starve_issue_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && i_trk[o_issue_idx].starved |-> (o_issue_op == REQ_OWN) && o_starve_take);
+  a_lost_give :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_beonly_valid && (i_trk[o_beonly_idx].own == OWN_HELD) && !i_head[o_beonly_idx] |->
+      i_trk[o_beonly_idx].losses != '0);
 
   // inbound rules
   a_ready_hi :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n |=> o_hp_rsp_ready && o_hp_rd_ready);
+  a_rdd_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rdd_valid |-> i_rd_wait[o_rdd_entry]);
+  a_rdd_after_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rdd_valid |-> !(req_vld_r && (req_op_r == REQ_RD_ONCE) &&
+      (req_tag_r[RD_W-1:0] == o_rdd_entry)));
+  a_rdd_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_hp_rd_valid && o_hp_rd_ready && (i_hp_rd_op == RDD_RD_DATA) && !o_rdd_valid |=>
+      o_perr[PERR_RD_DATA]);
+
+  generate
+    for (genvar g = 0; g < NUM_RD; g++) begin : g_rd_inv
+      // an entry starts to wait only as its RD_ONCE enters the request output register
+      a_rd_wait_start :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && !i_rd_wait[g] |=> !i_rd_wait[g] ||
+          (req_vld_r && (req_op_r == REQ_RD_ONCE) && (req_tag_r[RD_W-1:0] == RD_W'(g))));
+    end
+  endgenerate
+
+  // starved trackers
+  generate
+    for (genvar g = 0; g < NTRK; g++) begin : g_trk_inv
+      a_starved_no_ownd :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_trk[g].act && i_trk[g].starved |-> !i_trk[g].upg && !pend_ownd_r[g] &&
+          !(req_vld_r && (req_op_r == REQ_OWN_D) && (req_tag_r == HP_TAG_W'(g))));
+    end
+  endgenerate
 
 endmodule
