@@ -196,10 +196,8 @@ module bnt_req
       // belongs to a line that can finish without more W
       kind_ownd[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && slot_ok[i];
       kind_fall[i] = norm_ok[i] && want_d[i] && i_trk[i].data_done && !slot_ok[i] && i_head[i];
-      // a line that has lost ownership never upgrades, so its second loss cannot fall during
-      // an upgrade. It is marked be_only at once, head or not, and commits as it holds.
-      kind_upg[i] = held_d[i] && !lost[i] && slot_ok[i];
-      kind_give[i] = held_d[i] && (lost[i] || (!slot_ok[i] && i_head[i]));
+      kind_upg[i] = held_d[i] && slot_ok[i];
+      kind_give[i] = held_d[i] && !slot_ok[i] && i_head[i];
       kind_starve[i] = base_ok[i] && (i_trk[i].own == OWN_IDLE) && i_trk[i].starved &&
           i_head[i] && i_trk[i].data_done && i_starve_ok && chain_free[i];
     end
@@ -529,10 +527,6 @@ module bnt_req
   a_starve_issue_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_issue_valid && i_trk[o_issue_idx].starved |-> (o_issue_op == REQ_OWN) && o_starve_take);
-  a_lost_give :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_beonly_valid && (i_trk[o_beonly_idx].own == OWN_HELD) && !i_head[o_beonly_idx] |->
-      i_trk[o_beonly_idx].losses != '0);
 
   // inbound rules
   a_ready_hi :
@@ -562,6 +556,9 @@ module bnt_req
   // starved trackers
   generate
     for (genvar g = 0; g < NTRK; g++) begin : g_trk_inv
+      // a line with a loss is be_only from its data write on, so it never needs an upgrade
+      a_held_d_no_loss :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) held_d[g] |-> !lost[g]);
       a_starved_no_ownd :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_trk[g].act && i_trk[g].starved |-> !i_trk[g].upg && !pend_ownd_r[g] &&

@@ -267,8 +267,14 @@ module bnt_trk
         trk_nxt[i].data_slot = i_wseg_slot;
         trk_nxt[i].full      = (i_wseg_mask == MASK_FULL);
         trk_nxt[i].wpoison   = i_wseg_poison;
-        if (trk_r[i].covered && (i_wseg_mask != MASK_FULL) && !starved_now) begin
-          trk_nxt[i].need_d = 1'b1;
+        // a line with a loss takes byte enables and never upgrades, so its second loss
+        // cannot fall during an upgrade and leave it starved with an OWN_D outstanding
+        if (trk_r[i].covered && (i_wseg_mask != MASK_FULL)) begin
+          if (losses_now == '0) begin
+            trk_nxt[i].need_d = 1'b1;
+          end else begin
+            trk_nxt[i].be_only = 1'b1;
+          end
         end
       end
 
