@@ -116,7 +116,11 @@ MODELS = {"refmodel": Path("dv/refmodel"), "feed_refmodel": Path("dv/feed/refmod
 HEADERS = {"regs_header": Path("sw/bnt_iocb_regs.h"), "feed_regs_header": Path("sw/bnt_feed_regs.h"),
            "gate_regs_header": Path("sw/bnt_gate_regs.h")}
 # top-level harnesses, each with its own build folder and result prefix
-BENCHES = {"tb": Path("dv/tb"), "feed": Path("dv/feed/tb")}
+# each harness with the make target that runs its list; tb_small runs the bridge's size-free
+# tests in its NTRK = 16, NCHAIN = 4 build, in Verilator only
+BENCHES = {"tb": (Path("dv/tb"), "test"), "tb_small": (Path("dv/tb"), "small"),
+           "feed": (Path("dv/feed/tb"), "test")}
+SECOND_BENCHES = ("tb", "feed")
 
 
 def refmodel(name, args):
@@ -144,11 +148,11 @@ def regs_header(name, args):
 
 def harness(bench, args, second=False):
     suffix = SECOND if second else ""
-    folder = BENCHES[bench]
+    folder, target = BENCHES[bench]
     log = args.build / "test" / (f"{bench}_sim2.log" if second else f"{bench}.log")
     if not (folder / "Makefile").exists():
         return record(bench + suffix, "missing", log, f"no {folder}/Makefile")
-    cmd = ["make", "-C", str(folder), "test"]
+    cmd = ["make", "-C", str(folder), target]
     if second:
         # its own build folder, with the second simulator's Verilator-compatible command
         cmd += [f"BUILD={(args.build / f'{bench}_sim2').resolve()}",
@@ -232,7 +236,7 @@ def main():
     groups.update({name: (regs_header, name) for name in HEADERS})
     groups.update({bench: (harness, bench) for bench in BENCHES})
     if args.sim2_verilate:
-        groups.update({f"{bench}{SECOND}": (second_harness, bench) for bench in BENCHES})
+        groups.update({f"{bench}{SECOND}": (second_harness, bench) for bench in SECOND_BENCHES})
     if args.sim2_unit:
         groups.update({f"unit/{name}{SECOND}": (second_unit, name) for name in units})
     chosen = [g for g in groups if not args.only or any(fnmatch.fnmatch(g, p) for p in args.only)]
