@@ -633,7 +633,11 @@ An R read ages when it has waited AGE_LIMIT cycles. At line rate the write port 
 W segment a cycle and the read port one commit-queue read a cycle. A merged line takes two
 writes (W and GRANT_D data) and two reads (data slot and old-data slot), so merged lines can
 pass at one every two cycles. Grant data and R reads use the cycles left, and W is held off
-while inbound data takes the write port. The way waiting times are kept is left to
+while inbound data takes the write port. A partial W segment is also held while the pace
+count is above 16. Each partial segment written adds two to the count and every cycle takes
+one off, so a run of more than 16 partial segments alternates with its old data, instead of
+returning as a run of grants that holds W off while its lines wait for the commit queue with
+two slots each. The way waiting times are kept is left to
 bnt_buf's design.
 
 Reads

@@ -600,7 +600,8 @@ The bridge sends requests under these rules:
   off, for example) and it has never lost ownership, it requests OWN_D as a line that is not
   covered does, and no upgrade follows. A line that is not covered requests OWN_D once its segment has been written into
   the buffer, which is in the cycle after its last W beat unless inbound data takes the
-  buffer's write port, and must first reserve an old-data slot.
+  buffer's write port or the segment waits for the pacing of partial segments (Where requests
+  meet, Buffer write port), and must first reserve an old-data slot.
   Waiting for the data means that every old-data slot is held by a line that can finish
   without more W.
 * A covered line whose strobes turn out to leave holes, that holds ownership, has never lost
@@ -955,7 +956,10 @@ Where requests meet
        another ready head the order is free.
    * - Buffer write port
      - Inbound data first, then W segments. A W segment waits while the port is taken, and
-       o_wready may fall.
+       o_wready may fall. A partial segment, one whose strobes leave holes, also waits while
+       the pace count is above 16. The count rises by two in the cycle in which a partial
+       segment is written and falls by one in every cycle in which it is above zero, so a
+       run of more than 16 partial segments is written in every second cycle.
    * - Buffer read port
      - Snoop data first, then an aged R read, then the commit queue, then R. A merged line
        takes two reads of the commit queue, which need not be in consecutive cycles.
@@ -1043,8 +1047,9 @@ write-data message (WR_STASH for a stashed line) is presented no later than 4 cy
 the handshake of the line's last W beat. The testbench can establish these conditions at the
 ports when every earlier line of the chain has posted, the line's grant was handshaken before
 its last W beat, every other line granted before its last W beat has posted by then, no GRANT
-or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last W beat, and
-no snoop of the line is handshaken between its grant and its write-data message.
+or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last W beat, no
+partial segment waits for its pace in that cycle, and no snoop of the line is handshaken
+between its grant and its write-data message.
 
 Errors
 ======
