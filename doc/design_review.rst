@@ -11,8 +11,9 @@ to MR11 from a check of the change that merges a partial line with its old data 
 commit queue reads it, in place of a merge copy in the buffer. Row RT1 comes from a later
 reading of the read turns against the request fairness rule. Rows RC1 and RC2 come from a
 check of the change that starts commit selection at registers, with the starved line
-committing in the cycle after its grant. Where a later fix replaced an
-earlier one, the row gives the fix in force.
+committing in the cycle after its grant. Rows LR1 to LR5 are faults found in the released
+design by directed cases, and rows PR1 to PR4 come from a check of the change that mends
+them. Where a later fix replaced an earlier one, the row gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
 ``make model``.
@@ -153,8 +154,9 @@ The covering tests are top-level tests of the harness. The protocol models are r
        end, and lines that need a merge and reads stall.
      - major
      - An R buffer read that has waited AGE_LIMIT cycles takes the read port ahead of commit
-       reads. The merge copy is gone (MR2), so W segments yield the write port only to inbound
-       data.
+       reads. The merge copy is gone (MR2), so W segments yield the write port to inbound
+       data, and in a run of more than 16 partial segments to the pacing that leaves every
+       second cycle for their old data (LR5).
      - t_sr3 (passes, make test)
    * - SR4
      - With one starved request allowed in the whole bridge, an agent polling descriptors of
@@ -198,7 +200,7 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - The merge stage, the merge event and the merged field are removed. The commit queue
        reads a merged line's data slot with its mask and then its old-data slot, and picks
        each byte. A merged line costs two writes and two reads.
-     - t_dr11, 0.441 lines per cycle (passes, make test)
+     - t_dr11, 0.496 lines per cycle with the pacing of LR5 (passes, make test)
    * - MR3
      - The commit queue frees an entry only every second cycle while its lines are merged, so
        a ready head and a starved request waiting for its reserved entry wait up to twice as
@@ -272,8 +274,8 @@ The covering tests are top-level tests of the harness. The protocol models are r
        alone sends it merged, against the rule that a starved line is written as WB with its
        byte enables unless its strobes are all set.
      - major
-     - A line is merged only when it is not starved. Such a line commits once it holds the
-       line and is sent as WB with its mask.
+     - A line is merged only when it is not starved. Since LR2 a line with a loss no longer
+       upgrades, so a starved line never holds old data, and the term is kept as a guard.
      - t_merge_starved_upgrade and the ordering unit testbench (pass, make test)
    * - MR11
      - The queue head read tracker fields through the FIFO's 32-way read and a 128-way select
@@ -327,3 +329,101 @@ The covering tests are top-level tests of the harness. The protocol models are r
        checks, and the live check stays.
      - t_rc2, with the assertion on every strict pick that fails its live check (passes, make
        test)
+   * - LR1
+     - Writes wait on R through a line pinned by a read. 128 trackers, home latency 10, the
+       home holds write-data ready low for 400 cycles. T (ID 3, line X) commits and waits, U
+       (ID 4, line X) waits for T's release, 111 lines of a 128-line burst on ID 4 take W data
+       behind U and leave OLD_SLOT_RESERVE slots free. An AR on ID 1 waits for a read slot,
+       and an AR on ID 2 of X is copied from T, which is pinned until that copy is read out
+       for R, behind the read on ID 1. T posts but is never released, U never requests, and
+       nothing moves. A device that takes R only after the B of its earlier writes hangs the
+       same way with two writes of one line.
+     - serious
+     - A copy pins the line's data slot and not its tracker. Release needs only posted and
+       unlinked. A data slot pinned at its release stays out of the pool until the last read
+       that pinned it has been read out, so no write's request, commit, post or B waits on R.
+     - t_repair_pinned_slot, t_repair_r_after_b and t_repair_r_after_all_b (pass, make test)
+   * - LR2
+     - A line loses ownership a third time. A covered line loses once, its W beat with
+       strobe holes arrives before its second grant, and it sends an upgrade OWN_D. A snoop
+       takes the line (second loss), so it is starved with the OWN_D as its re-request. That
+       request has no reserved commit-queue entry and need not come from the chain's head,
+       and its GRANT_D puts the line on the ordinary commit path, where a third snoop takes
+       it again.
+     - major
+     - Only a line that has never lost ownership upgrades. A covered line written with holes
+       after a loss is be_only from its data write, so it requests OWN and is ready at its
+       grant, and every starved request is an OWN sent under the starvation rule.
+     - t_repair_third_loss and its two variants, in both builds (pass, make test). make model
+       (bnt_msg asserts at most two losses over every grant; the old rule fails it)
+   * - LR3
+     - An RD_DATA handshaken while its RD_ONCE still waits in the request output register is
+       taken, and R returns its data. The RD_ONCE is then sent for a read that has finished,
+       and its RD_DATA can meet a later read line in the same entry.
+     - major
+     - An RD_DATA is taken only for an entry whose RD_ONCE was handshaken in an earlier
+       cycle. Otherwise it is dropped as a protocol error and writes nothing.
+     - t_repair_early_rd_data and t_repair_same_cycle_rd_data, with the same cases for GRANT
+       and GRANT_D (pass, make test)
+   * - LR4
+     - The reset is untimed at full size. The constraints of make synth and make synth-feed
+       cut every path from i_rst_n, which also removes the paths where the reset is logic
+       (o_wready, o_bvalid, o_rvalid and four internal valids) from timing, and only the
+       units' layouts at NTRK=16 time the reset.
+     - major
+     - The reset's net is ideal before placement, and i_rst_n has a maximum input delay of
+       the port delay plus 650 ps for the buffer tree at full size, so every path from it is
+       timed. The internal valids no longer take the reset. Both synthesis targets report
+       the worst reset path and fail when none is timed.
+     - make synth and make synth-feed (reset paths met)
+   * - LR5
+     - t_dr11 reached 0.443 partial lines a cycle against 90% of the two-write bound, 0.45.
+       W writes partial segments one a cycle, their GRANT_D data returns about 83 cycles
+       later as a run that holds W off, and their lines wait for the commit queue's two
+       reads with two slots each until W stalls on the slot reserve.
+     - minor
+     - A partial W segment waits while the pace count is above 16. Each partial segment
+       adds two and every cycle takes one off, so a long run of partial segments alternates
+       with its old data.
+     - t_dr11, 0.496 lines per cycle (passes, make test)
+   * - PR1
+     - An upgrade loaded into the request output register in the decision cycle of the
+       snoop that takes the line would be presented after the loss, as a second request of
+       the tag or ahead of the INV response, and the rules gave no order between the issue
+       and the loss in one cycle.
+     - serious
+     - A loss cancels an issue of the same tracker in its cycle, which an assertion checks.
+       Only an upgrade presented no later than the decision cycle is the re-request, and the
+       request rule states that exception.
+     - t_model_upgrade_snoop, and the request unit's assertion in every harness run (pass,
+       make test)
+   * - PR2
+     - Pins, unpins and releases meet on one slot. A read's last unpin meets a new read's
+       pin of the same slot, so the slot would return to the pool while the new read still
+       copies it. An unpin meets the release of its slot, so a release that keeps the slot
+       for a pin would wait for an unpin that has already passed.
+     - major
+     - A pin in the cycle of an unpin of the same slot counts as a later holder, so no
+       unpin is sent. An unpin in the release's cycle returns the slot at the release.
+       Assertions check that pinned slots are exactly those held by read entries, that no
+       pinned slot is free, offered or written, and that a pin never meets its slot's
+       release.
+     - t_reads_pinned, t_release_read_orders and t_meet_pinned_snoop, which hit the cover
+       points of a kept slot and its return (pass, make test)
+   * - PR3
+     - A line with a loss marked be_only only once it holds the line is marked a cycle or
+       more after its grant, through the request arbiter, so it commits later than the 3
+       cycles after its grant that the commit bound assumes.
+     - minor
+     - be_only is set at the data write of a covered line with holes and a loss, before its
+       grant.
+     - t_repair_third_loss, which checks the line against the commit bound (passes, make
+       test)
+   * - PR4
+     - The request rules said both that a line with a loss is written with byte enables and
+       that a covered line whose data has holes when it requests sends OWN_D, which then
+       merges.
+     - minor
+     - A covered line with holes sends OWN_D only if it has never lost ownership. Written
+       with holes after a loss, it requests OWN and is written with byte enables.
+     - t_merge_starved_upgrade (passes, make test)
