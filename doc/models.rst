@@ -52,22 +52,24 @@ of the machine that generates the C. The target prints the state count and
 run time of each model. The models are not part of CI.
 
 .. table:: Results of make -C dv/model THREADS=3 (rumur 2025.02.02, shared
-           machine at a load average of 9 to 16)
+           machine at a load average of 9 to 18)
 
    ===============  ==========  ======  ======
    model            states      time    result
    ===============  ==========  ======  ======
-   bnt_msg          7,367,777   164 s   pass
-   bnt_msg_noreset  7,352,540   295 s   pass
+   bnt_msg          7,634,415   78 s    pass
+   bnt_msg_noreset  7,619,178   199 s   pass
    bnt_pipe         458,998     220 s   pass
    ===============  ==========  ======  ======
 
-The same run passed the feed handler's and the risk gate's four models. Most
-of the time of bnt_msg_noreset and bnt_pipe goes into the liveness pass, which
-is single-threaded. bnt_msg_noreset finished 5 s inside the limit, and in
-242 s when run again alone (``MODELS=bnt_msg_noreset``) at a similar load.
-On a busier machine it can run past the limit, and the target is then run
-with more threads or on a quieter machine.
+The bnt_msg rows are from a run of those two models alone (``MODELS="bnt_msg
+bnt_msg_noreset"``) after need_d and be_only were moved to the data write.
+bnt_pipe and the feed handler's and the risk gate's four models passed in the
+run of the whole target before that change, which bnt_pipe does not model.
+Most of the time of bnt_msg_noreset and bnt_pipe goes into the liveness pass,
+which is single-threaded. On a busier machine bnt_msg_noreset can run past
+the limit, and the target is then run with more threads or on a quieter
+machine.
 
 Message model
 -------------
