@@ -542,8 +542,11 @@ module tb_trk;
         nx[wseg_idx].data_slot = wseg_slot;
         nx[wseg_idx].full = wseg_mask == MASK_FULL;
         nx[wseg_idx].wpoison = wseg_poison;
-        if (m[wseg_idx].covered && wseg_mask != MASK_FULL && !nx[wseg_idx].starved)
-          nx[wseg_idx].need_d = 1;
+        // holes after a loss give byte enables, never an upgrade
+        if (m[wseg_idx].covered && wseg_mask != MASK_FULL) begin
+          if (nx[wseg_idx].losses == 0) nx[wseg_idx].need_d = 1;
+          else nx[wseg_idx].be_only = 1;
+        end
       end
       if (commit_valid) nx[commit_idx].committed = 1;
       if (post_valid) begin
