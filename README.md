@@ -20,7 +20,13 @@ answered in a fixed three cycles. Registers are on APB.
 The bridge has every feature of its specification (release 1.0). Since that release, its commit
 select reads registered ready vectors, a starved line commits in the cycle after its grant from
 a flag registered at the grant, and the buffer compares its same-slot forwarding from registered
-addresses, for timing. What it still misses is listed under [Known issues](#known-issues).
+addresses, for timing. Four faults of the release are mended. A read that copies a committed
+line from the buffer holds the line's slot and not its tracker, so no write waits on R. A line
+that has lost ownership is written with byte enables instead of upgrading, so no line loses
+ownership a third time. An RD_DATA taken before its RD_ONCE's handshake is dropped as a
+protocol error. The reset is timed at full size. Long runs of partial W segments are also
+paced, so that their old data shares the buffer's write port. What the bridge still misses is
+listed under [Known issues](#known-issues).
 
 ```
                  +---------------------------- bnt_iocb -----------------------------+
@@ -272,9 +278,10 @@ make test
 ```
 
 It runs the unit testbenches of both blocks (three seeds each), both reference models'
-self-tests, a compile of both register headers and both top-level harness lists
-(`dv/tb/tests.list`, results `tb/...`, and `dv/feed/tb/tests.list`, results `feed/...`), and
-closes with `N passed, M failed`. The unit testbenches, among them `ord_props`, `snp_props`,
+self-tests, a compile of both register headers, both top-level harness lists
+(`dv/tb/tests.list`, results `tb/...`, and `dv/feed/tb/tests.list`, results `feed/...`) and
+the bridge's tests that do not depend on its size in a build at NTRK=16 and NCHAIN=4
+(`dv/tb/tests_small.list`, results `tb_small/...`), and closes with `N passed, M failed`. The unit testbenches, among them `ord_props`, `snp_props`,
 `feed_buf_props` and `feed_seq_props` with the simulation assertions of the formal property
 modules, and the whole harness list run in
 Verilator and again in the second simulator, whose results end in `@sim2` (as in
