@@ -130,7 +130,7 @@ are `make -C dv/feed/tb full`.
 | bounded loss, silent server | every gap a gap record within the specification's bound | 38 gaps, worst life 3,140 cycles, within the bound | `make test` (t_bounded_loss) |
 | error frames, 1% of frames in each class on both lines | none forwarded, each counted once in its class | 420 faulty frames, each counted once in its class, none forwarded | `make test` (t_errors) |
 | back-pressure, records ready 50% of cycles with a long stall (t_backpressure), and two stalls of 20,000 cycles at the input contract (t_rec_stall) | no deadlock, every cell free when idle, every drop counted, no message twice | 5,949 and 8,231 frames dropped and counted, every cell and hold descriptor free at the end, records tile every channel | `make test` (t_backpressure, t_rec_stall) |
-| clock, full block at the ASAP7 slow corner, before placement | 425 MHz, no negative slack | worst slack +112.7 ps, total negative slack 0 (327,008 cells, 69,305 registers, 14 macros) | `make synth-feed` |
+| clock, full block at the ASAP7 slow corner, before placement, reset timed with a 650 ps tree budget | 425 MHz, no negative slack | worst slack +68.2 ps, total negative slack 0, worst reset path +68.2 ps (327,237 cells, 69,305 registers, 14 macros) | `make synth-feed` |
 | layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units laid out (see [Feed handler layout](#feed-handler-layout)) | `make pnr-feed` |
 | routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr-feed` |
 | synthesized netlist at full size | passes one top-level test, every control output known after reset from X | t_smoke passes, all six control outputs known (326,151 cells) | `make gls-feed` |
@@ -336,6 +336,7 @@ In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the f
 | line rate, 100,000 aligned 4-16 line bursts, 16 IDs, 80-cycle home, no snoops | >= 0.93 lines/cycle | 0.999 | `make -C dv/tb full` (t_line_rate) |
 | line rate, as above with 5% of lines snooped | >= 0.80 lines/cycle | 0.937 | `make -C dv/tb full` (t_line_rate_snoop) |
 | line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.744 | `make -C dv/tb full` (t_line_rate_partial) |
+| partial lines, 3,000 one-line writes at offset 32 (6,000 partial lines), 80-cycle home | >= 0.45 lines/cycle, 90% of the buffer write port's bound for merged lines (design review DR11) | 0.496 on seeds 1, 2 and 3 | `make test` (t_dr11) |
 | snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 worst for MISS and INV; every answer of every test is checked against 3 and 5 | `make test` (t_snoop_wait, t_dr8) |
 | stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
 | commit time under a hammering agent, L = 80 | specification's bound, 876 + 65 cycles | 301 cycles worst (263 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
@@ -345,7 +346,7 @@ In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the f
 | cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
-| setup slack of the full design at 425 MHz, slow corner, before placement | >= 0 ps | +220 ps, total negative slack 0 | `make synth` |
+| setup slack of the full design at 425 MHz, slow corner, before placement, reset timed with a 650 ps tree budget | >= 0 ps | +133 ps, total negative slack 0; reset paths +133 ps | `make synth` |
 | layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units (bnt_ord, bnt_snp and bnt_buf re-run after the starved-commit change) | `make pnr-bridge` |
 | routed netlist of each unit against its RTL | equal | proved equal, all eight units (bnt_ord, bnt_snp and bnt_buf re-run after the starved-commit change) | `make pnr-bridge` |
 | synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (99,449 cells, after the starved-commit change) | `make gls-bridge` |
@@ -363,35 +364,39 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 248,231, of them 40,860 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,568 um2 |
-| worst setup slack | +220 ps (target 0, met) |
+| cells | 249,712, of them 40,979 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,838 um2 |
+| worst setup slack | +133 ps (target 0, met) |
 | total negative slack | 0 |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 239 ps to spare |
+| worst slack of a path from i_rst_n | +133 ps, to o_bvalid and o_rvalid |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 270 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_ord | 6,219 | 220 | bnt_trk's tracker state (committed) through a chain's commit to the head vector |
-| bnt_req | 1,254 | 245 | starved-busy state through the request pick to the grant index |
-| bnt_axi_in | 9,447 | 250 | read queue pointer to the read splitter's line address |
-| bnt_csr | 1,868 | 257 | i_paddr to a window base register |
-| bnt_buf | 892 | 307 | bnt_req's starved-busy state through the slot takes to the free vector |
-| bnt_rd | 3,033 | 372 | |
-| bnt_trk | 15,993 | 425 | |
-| bnt_snp | 2,154 | 1,335 | |
-| (inputs) | | 257 | i_paddr to a window base register |
+| bnt_ord | 6,219 | 148 | i_rst_n to a chain's next-head register |
+| bnt_csr | 1,868 | 250 | i_rst_n to a counter event register |
+| bnt_buf | 1,154 | 250 | bnt_ord's commit-queue state through the slot takes to the free vector |
+| bnt_req | 1,254 | 352 | the buffer's free count through the request pick to the grant index |
+| bnt_axi_in | 9,447 | 388 | i_rst_n to the B arbiter's mask |
+| bnt_rd | 3,026 | 406 | the buffer's free count to the count of lines that need RD_ONCE |
+| bnt_trk | 15,857 | 420 | i_rst_n to the release arbiter's mask |
+| bnt_snp | 2,154 | 725 | i_rst_n to the decision register |
+| (inputs, outputs) | | 133 | i_rst_n to o_bvalid and o_rvalid |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
-keep the name of their unit. Synthesis builds for its own estimate of the layout and trades
-any time it has to spare there for area, so the slack timed before placement moves by
-hundreds of picoseconds between edits of unrelated logic. The runs of the release gave, oldest
-first, -132, -2, -12, -290, -104, -33, -89 and -245 ps. With the commit select starting at
-registers, the runs gave -272, -117 and -140 ps, the last with the synthesis script keeping a
-tenth of the period free; every failing endpoint then lay in bnt_buf's same-slot compare, at
-the end of bnt_ord's starved commit through bnt_snp's decision and its buffer read request.
-With the starved commit registered at the grant and the buffer's forwarding compared in the
-data cycle, one run gave +220 ps (total 0), the run in the tables, and no path is within 100 ps
-of the period.
+keep the name of their unit. The reset is timed like any input, with its net ideal before
+placement and a maximum input delay of 1,356 ps, the 706 ps of every port and 650 ps for the
+buffer tree that layout builds to the registers of the block. That budget is scaled from the
+layout of bnt_trk at NTRK=16 (`make pnr-bridge`), whose last reset reader was 331 ps after the
+port, with the two more levels of buffers that 69,305 registers need and a quarter more for
+wires. Most of the worst paths now start at the reset, and `make synth` fails when no path
+from it is timed or its slack is negative. Synthesis builds for its own estimate of the layout
+and trades any time it has to spare there for area, so the slack timed before placement moves
+by hundreds of picoseconds between edits of unrelated logic. The runs of the release gave,
+oldest first, -132, -2, -12, -290, -104, -33, -89 and -245 ps, and the run with the starved
+commit registered at the grant gave +220 ps with the reset untimed. The run in the tables is
+the only one of the present RTL, with the synthesis script keeping 15% of the period free
+(tools/README.rst).
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
