@@ -18,12 +18,6 @@ void check_reg(Env& env, uint32_t addr, uint32_t expected, const char* name) {
          slverr, expected);
 }
 
-uint64_t read_counter(Env& env, int counter) {
-  uint64_t low = env.apb_read(cnt_lo(counter));
-  uint64_t high = env.apb_read(cnt_lo(counter) + 4);
-  return high << 32 | low;
-}
-
 // counts of the events behind each counter, from the ports
 struct PortCounts {
   uint64_t value[kNumCounters] = {};

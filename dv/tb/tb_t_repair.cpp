@@ -13,12 +13,6 @@ constexpr uint32_t kIrqPerr = 1u << 0;
 
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
-uint64_t read_counter(Env& env, int counter) {
-  uint64_t low = env.apb_read(kRegCntBase + kCntStride * counter);
-  uint64_t high = env.apb_read(kRegCntBase + kCntStride * counter + 4);
-  return high << 32 | low;
-}
-
 bool same_bytes(const Line& a, const Line& b, uint64_t mask) {
   for (int i = 0; i < kLineBytes; i++) {
     if ((mask >> i & 1) && a[i] != b[i]) return false;

@@ -15,12 +15,6 @@ constexpr uint64_t kForever = 1ull << 40;
 
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
-uint64_t read_counter(Env& env, int counter) {
-  uint64_t low = env.apb_read(kRegCntBase + kCntStride * counter);
-  uint64_t high = env.apb_read(kRegCntBase + kCntStride * counter + 4);
-  return high << 32 | low;
-}
-
 // a wait that failed has logged its reason; later steps would only wait out their own limits
 void must(bool reached) {
   if (!reached) throw WatchdogExpired();

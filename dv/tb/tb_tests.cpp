@@ -49,6 +49,12 @@ bool wait_b(Env& env, uint64_t count, uint64_t limit) {
   return env.run_until([&] { return env.axi.b_seen() >= count; }, limit, "B responses");
 }
 
+uint64_t read_counter(Env& env, int counter) {
+  uint64_t low = env.apb_read(kRegCntBase + kCntStride * counter);
+  uint64_t high = env.apb_read(kRegCntBase + kCntStride * counter + 4);
+  return high << 32 | low;
+}
+
 BoundCheck::BoundCheck(Env& env, std::vector<int> ids) : env_(env) {
   for (int id : ids) chains_[id];
   env_.axi.aw_hooks.push_back([this](uint64_t, const WriteBurst& burst) {

@@ -33,6 +33,8 @@ void note(Env& env, const char* fmt, ...) __attribute__((format(printf, 2, 3)));
 void expect(Env& env, bool condition, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
 ArEvent read_of(int id, uint64_t addr, int len, int size = 6, int burst = kBurstIncr);
 bool wait_b(Env& env, uint64_t count, uint64_t limit = 100000);
+// a 64-bit event counter, low word first
+uint64_t read_counter(Env& env, int counter);
 void cut_through(Env& env, bool stash, bool packets);
 // an agent reads each listed line delay cycles after the grant of its first request
 void snoop_after_grant(Env& env, std::map<uint64_t, int>& delays, int agent = 4);
