@@ -347,8 +347,8 @@ In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the f
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
 | setup slack of the full design at 425 MHz, slow corner, before placement, reset timed with a 650 ps tree budget | >= 0 ps | +133 ps, total negative slack 0; reset paths +133 ps | `make synth` |
-| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units (bnt_ord, bnt_snp and bnt_buf re-run after the starved-commit change) | `make pnr-bridge` |
-| routed netlist of each unit against its RTL | equal | proved equal, all eight units (bnt_ord, bnt_snp and bnt_buf re-run after the starved-commit change) | `make pnr-bridge` |
+| layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units | `make pnr-bridge` |
+| routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr-bridge` |
 | synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (99,449 cells, after the starved-commit change) | `make gls-bridge` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
@@ -402,7 +402,7 @@ Placement and routing (`make pnr`) run one unit at a time, because a design past
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
 reduced sizes: 99,550 cells at NTRK=16 and NCHAIN=4 (`make gls`), since most of its logic
 does not grow with the number of trackers. Each of the eight units is laid out
-alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,116 cells. The line
+alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,030 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
 follow NTRK. Every unit's logic is in one layout. Only the top level's own logic (the
 o_hp_active register and the gates that join event signals) is in none.
@@ -431,26 +431,22 @@ detailed routing and extraction, `make pnr`:
 
 | unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bnt_axi_in | 34,116 | 6,028 | 59.3% | 297.3 | 73.1 | 635.5 | 24.4 | 0 | 0 |
-| bnt_trk | 9,815 | 1,674 | 56.6% | 464.4 | 79.9 | 714.1 | 24.1 | 0 | 0 |
-| bnt_req | 3,479 | 912 | 87.6% | 261.8 | 0.0 | 622.0 | 0.0 | 0 | 0 |
-| bnt_ord | 18,026 | 3,737 | 68.6% | 297.7 | 67.9 | 627.5 | 16.4 | 0 | 0 |
-| bnt_snp | 7,854 | 1,535 | 61.1% | 436.8 | 0.0 | 699.5 | 0.0 | 0 | 0 |
-| bnt_buf | 7,129 | 4,683 (2,528 of macros) | 62.2% | 535.9 | 92.5 | 745.6 | 25.8 | 0 | 0 |
-| bnt_rd | 11,793 | 2,216 | 58.7% | 271.4 | 43.2 | 622.4 | 17.8 | 0 | 0 |
-| bnt_csr | 8,170 | 1,271 | 52.4% | 748.1 | 74.7 | 1,224.7 | 26.5 | 0 | 0 |
+| bnt_axi_in | 34,030 | 6,046 | 59.5% | 361.1 | 71.4 | 654.1 | 19.7 | 0 | 0 |
+| bnt_trk | 9,678 | 1,651 | 56.4% | 780.9 | 69.1 | 862.2 | 24.4 | 0 | 0 |
+| bnt_req | 3,517 | 916 | 87.0% | 249.7 | 0.0 | 616.8 | 0.0 | 0 | 0 |
+| bnt_ord | 16,363 | 3,661 | 71.2% | 219.9 | 70.5 | 584.6 | 15.8 | 0 | 0 |
+| bnt_snp | 7,855 | 1,539 | 61.3% | 472.3 | 0.0 | 716.9 | 0.0 | 0 | 0 |
+| bnt_buf | 8,838 | 4,787 (2,528 of macros) | 60.1% | 464.5 | 89.8 | 743.4 | 22.0 | 0 | 0 |
+| bnt_rd | 11,783 | 2,252 | 59.6% | 328.1 | 62.6 | 647.6 | 16.0 | 0 | 0 |
+| bnt_csr | 7,975 | 1,265 | 52.3% | 832.4 | 84.1 | 1,266.3 | 24.3 | 0 | 0 |
 
 Every figure meets its target (no negative slack, no unrouted net, no router violation). The
 hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 (i_oslot_idx to o_issue_old_slot, i_hp_snp_addr to o_scam_laddr), where both minimum delays
 are 0. Utilisation is the cell area over the core area, fill excluded. The routed netlist
-of each unit was proved equal to its RTL at the size laid out by the equivalence checker, in
-`make pnr`, which took 9.1 minutes with 7 cores (`PNR_CORES=7`), run from a fresh clone of
-the release's RTL with an empty HOME. The row of bnt_trk is from
-`make pnr PNR_UNITS="bnt_trk bnt_ord bnt_snp" PNR_CORES=4` after the commit-select change
-(268 s), and the rows of bnt_ord, bnt_snp and bnt_buf from
-`make pnr PNR_UNITS="bnt_ord bnt_snp bnt_buf" PNR_CORES=3` after the starved-commit change
-(653 s, bnt_snp unchanged); the other four units are unchanged since the release run.
+of each unit was proved equal to its RTL at the size laid out by the equivalence checker. All
+eight rows are from one run of `make pnr-bridge PNR_CORES=4` on the present RTL and
+constraints (798 s, on a machine shared with other jobs).
 
 ## Known issues
 
