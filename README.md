@@ -460,5 +460,6 @@ target or a limit of the checks, not a failing test.
 | layout scope | `make pnr` lays out each unit alone at NTRK=16 and NCHAIN=4, so paths between units, the selections across all 128 trackers and the top level's own logic are timed only by `make synth`. |
 | formal scope | The proofs check the properties in `formal/` at NTRK=4 and NCHAIN=2. The RTL's own assertions run only in simulation, because the formal front end does not take them, and bnt_ord's write-data fields are not checked. |
 | gate-level scope | `make gls` runs t_smoke on the synthesized netlist at NTRK=16 and NCHAIN=4, not on a routed one, and checks from unknown values only the control outputs over 200 idle cycles. |
-| harness size | The harness models 128 trackers and 16 chains only. Built at NTRK=16 it fails 9 tests on figures of the full size, and only t_smoke is used there. |
+| harness size | The harness models 128 trackers and 16 chains only. Built at NTRK=16 it fails 9 tests on figures of the full size, and only t_smoke (`make gls`) and the three third-loss tests (`make test`, group tb_small) are run there. |
+| reset tree | `make synth` and `make synth-feed` time every path from i_rst_n at full size against a budget of 650 ps for the reset's buffer tree, scaled from the layout of bnt_trk at NTRK=16 with a quarter added for wires, which was not measured. No layout builds the full-size tree, and `make pnr` times the reset within each unit only. |
 | counters | The 64-bit event counters are never run past 2^32 events in a test. |
