@@ -304,7 +304,7 @@ from unknown values (19 minutes). `make gls-bridge` synthesizes the bridge at 16
 chains with the full buffer, runs
 t_smoke on the netlist and checks in the simulator that every valid and ready,
 `o_hp_active`, `o_irq`, `o_pready` and `o_pslverr` is known in each cycle after reset from
-unknown values (both pass, 4.8 minutes from a fresh clone of the release's RTL).
+unknown values (both pass on the present RTL, 8.3 minutes on a machine shared with other jobs).
 
 `make coverage` rebuilds the unit testbenches and the harness under `build/coverage/` with
 Verilator's line coverage, which also counts both arms of every `if` and conditional operator
@@ -349,7 +349,7 @@ In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the f
 | setup slack of the full design at 425 MHz, slow corner, before placement, reset timed with a 650 ps tree budget | >= 0 ps | +133 ps, total negative slack 0; reset paths +133 ps | `make synth` |
 | layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units | `make pnr-bridge` |
 | routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr-bridge` |
-| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (99,449 cells, after the starved-commit change) | `make gls-bridge` |
+| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (100,645 cells) | `make gls-bridge` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
 (`make -C dv/tb sweep`):
@@ -400,7 +400,7 @@ the only one of the present RTL, with the synthesis script keeping 15% of the pe
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
-reduced sizes: 99,550 cells at NTRK=16 and NCHAIN=4 (`make gls`), since most of its logic
+reduced sizes: 100,645 cells at NTRK=16 and NCHAIN=4 (`make gls-bridge`), since most of its logic
 does not grow with the number of trackers. Each of the eight units is laid out
 alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,030 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
