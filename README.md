@@ -157,7 +157,7 @@ lays it out unit by unit at full size, from the layout configuration and constra
 bridge (`syn/pnr/`). `make pnr` runs `make pnr-bridge` and then `make pnr-feed`. The buffer
 and the sequencer are past 40,000 cells, so they are laid out by their submodules: one bank of
 the buffer with its four `fakeram7_256x256` macros, and the sequencer's hold store (three
-`fakeregfile_128x64` macros), timers and decision. The register unit, at 46,035 cells, has no
+`fakeregfile_128x64` macros), timers and decision. The register unit, at 45,475 cells, has no
 parameter or submodule to cut it by and is laid out whole. The receive unit is laid out as
 line A. The macros of the bank and of the hold store are placed by
 `syn/pnr/bnt_feed_macros.tcl` in one row along the top of the core, with their pins on routing
@@ -168,20 +168,21 @@ detailed routing and extraction, `make pnr-feed`:
 
 | unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bnt_feed_rx | 38,829 | 7,023 | 58.9% | 382.4 | 74.3 | 679.0 | 15.0 | 0 | 0 |
-| bnt_feed_req | 21,086 | 3,682 | 53.5% | 868.9 | 63.2 | 907.5 | 31.4 | 0 | 0 |
-| bnt_feed_out | 14,043 | 2,820 | 60.2% | 500.0 | 58.6 | 732.0 | 22.6 | 0 | 0 |
-| bnt_feed_csr | 46,035 | 7,889 | 55.3% | 304.5 | 72.4 | 1,012.8 | 33.2 | 0 | 0 |
-| bnt_feed_buf_bank | 33,818 | 17,360 (11,008 of macros) | 49.0% | 143.7 | 89.2 | 565.8 | 31.8 | 0 | 0 |
-| bnt_feed_seq_hold | 9,576 | 2,519 (826 of macros) | 52.2% | 413.7 | 81.0 | 1,080.1 | 16.4 | 0 | 0 |
-| bnt_feed_seq_timer | 4,158 | 637 | 50.0% | 553.4 | 69.2 | 1,114.2 | 23.3 | 0 | 0 |
+| bnt_feed_rx | 38,898 | 6,927 | 57.9% | 391.7 | 68.2 | 677.0 | 17.5 | 0 | 0 |
+| bnt_feed_req | 21,125 | 3,666 | 53.3% | 871.7 | 60.6 | 908.8 | 31.2 | 0 | 0 |
+| bnt_feed_out | 13,994 | 2,787 | 59.5% | 443.6 | 68.0 | 706.5 | 20.8 | 0 | 0 |
+| bnt_feed_csr | 45,475 | 7,923 | 55.5% | 378.2 | 64.0 | 1,035.4 | 25.0 | 0 | 0 |
+| bnt_feed_buf_bank | 34,238 | 17,560 (11,008 of macros) | 49.4% | 183.5 | 85.2 | 575.5 | 38.6 | 0 | 0 |
+| bnt_feed_seq_hold | 9,831 | 2,520 (826 of macros) | 52.1% | 531.8 | 89.9 | 1,117.8 | 24.1 | 0 | 0 |
+| bnt_feed_seq_timer | 4,178 | 640 | 50.2% | 555.2 | 71.1 | 1,119.4 | 24.1 | 0 | 0 |
 | bnt_feed_seq_decide | 4,293 | 650 | 60.3% | 46.7 | 0.0 | 496.8 | 0.0 | 0 | 0 |
 
 Every figure meets its target. The routed netlist of each unit was proved equal to its RTL by
-the equivalence checker in `make pnr-feed`, which took 831 s with 3 cores (`PNR_CORES=3`).
+the equivalence checker in `make pnr-feed`, which took 1,488 s with 4 cores (`PNR_CORES=4`) on
+a machine shared with other jobs, on the present RTL and constraints.
 bnt_feed_seq_decide has no registers, so it is timed from its input ports to its output ports,
 and its hold slack of 0 is that of ports wired to ports. Most of the area that bnt_feed_rx
-gains over synthesis is the 6,784 hold buffers that the layout adds after the clock tree,
+gains over synthesis is the 6,834 hold buffers that the layout adds after the clock tree,
 because every input has a minimum delay of 0 and the unit has 14,449 port bits, most of them
 channel settings and channel view.
 
@@ -207,7 +208,7 @@ for a pending re-examination is far larger than the rest of the bound.
 | record tiling proof | The sequencer's record tiling is a bounded check of depth 9 from reset at two channels, with the configuration held constant. |
 | pool frees | The buffer pool's proof assumes that every free names a held cell once; that the reader and the walker free exactly each packet's cells is checked in `unit/feed_buf_props` only. |
 | re-examination term | The bound's term V for a re-examination pending when E stops reaches 1,579,008 cycles at 32 channels, because the re-examination source rotates over every pending channel and takes one list head an event. Keeping a channel until its re-examination ends, or freeing a list's stale heads in one decision, would shrink it; neither was done, and no test builds the case. |
-| layout | `make pnr-feed` lays out the buffer and the sequencer by their submodules only, so the buffer's reader, the sequencer's own logic, the top level's event join and the paths between units are timed before placement only. The register unit is laid out whole at 46,035 cells. `make gls-feed` runs the synthesized netlist, not a routed one. |
+| layout | `make pnr-feed` lays out the buffer and the sequencer by their submodules only, so the buffer's reader, the sequencer's own logic, the top level's event join and the paths between units are timed before placement only. The register unit is laid out whole at 45,475 cells. `make gls-feed` runs the synthesized netlist, not a routed one. |
 | reader balance | While both lines write a cell every cycle, the buffer's packet reader reads 0.980 to 0.986 cells per cycle, because changes of the write phase pile up on one sub-bank; the architecture states one cell per cycle. |
 | latency margin | The latency target is met with no margin for a one-beat frame or one whose last beat starts a cell (8 cycles). |
 | mutants | No mutant row fell in the buffer's files, and none runs the feed harness. |
