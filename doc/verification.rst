@@ -254,7 +254,8 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        30 cycles. The line may lose ownership at most twice, and an OWN_D taken while the
        bridge holds the line after a loss fails the test. It must be written once as WB with
        its byte enables, and LOSS must equal the INV and INV_DATA answers. The three tests
-       also run at NTRK = 16 and NCHAIN = 4 (``make -C dv/tb small``).
+       also run at NTRK = 16 and NCHAIN = 4 (group tb_small of ``make test``,
+       ``make -C dv/tb small``).
    * - t_repair_early_rd_data, t_repair_same_cycle_rd_data, t_repair_early_grant,
        t_repair_same_cycle_grant, t_repair_early_grant_d, t_repair_same_cycle_grant_d
      - The request channel is held while an RD_ONCE, OWN or OWN_D is shown. An RD_DATA, GRANT
