@@ -459,13 +459,13 @@ writes build/coverage/cover_points.txt and the uncovered RTL points.
      - Measured
    * - RTL lines reached, after exclusions
      - 90%
-     - 100.0% (348 of 348)
+     - 100.0% (378 of 378)
    * - RTL branches reached, after exclusions
      - 90%
-     - 100.0% (550 of 550)
+     - 99.2% (589 of 594)
    * - Cover points hit
      - every one
-     - 287 of 287
+     - 289 of 289
 
 Not checked
 ===========

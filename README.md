@@ -343,8 +343,8 @@ In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the f
 | commit time under a hammering agent, L = 80 | specification's bound, 876 + 65 cycles | 301 cycles worst (263 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (368), 99.1% of branches (563 of 568) | `make coverage` |
-| cover points of the test plan hit | every one | 287 of 287 | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (378), 99.2% of branches (589 of 594) | `make coverage` |
+| cover points of the test plan hit | every one | 289 of 289 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
 | setup slack of the full design at 425 MHz, slow corner, before placement, reset timed with a 650 ps tree budget | >= 0 ps | +133 ps, total negative slack 0; reset paths +133 ps | `make synth` |
