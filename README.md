@@ -133,7 +133,7 @@ are `make -C dv/feed/tb full`.
 | clock, full block at the ASAP7 slow corner, before placement, reset timed with a 650 ps tree budget | 425 MHz, no negative slack | worst slack +68.2 ps, total negative slack 0, worst reset path +68.2 ps (327,237 cells, 69,305 registers, 14 macros) | `make synth-feed` |
 | layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units laid out (see [Feed handler layout](#feed-handler-layout)) | `make pnr-feed` |
 | routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr-feed` |
-| synthesized netlist at full size | passes one top-level test, every control output known after reset from X | t_smoke passes, all six control outputs known (326,151 cells) | `make gls-feed` |
+| synthesized netlist at full size | passes one top-level test, every control output known after reset from X | t_smoke passes, all six control outputs known (326,414 cells) | `make gls-feed` |
 | line and branch coverage of the feed handler's RTL, after exclusions | 90% each | 100.0% of lines (343), 100.0% of branches (488); 99.7% and 99.6% before the three exclusions | `make coverage` |
 | cover points of the feed handler's test plan hit | every one | 169 of 169 | `make coverage` |
 | buffer pool at 32 cells: no cell handed out while held, free count and reservations exact | proved | proved by k-induction (depth 8) | `make formal` |
@@ -301,7 +301,7 @@ models), `make -C dv/tb full` (requirement-size runs) and `make -C dv/tb sweep` 
 against home latency), all outside CI. `make gls`, also outside CI, runs `make gls-bridge` and
 `make gls-feed`. `make gls-feed` synthesizes the feed handler at full size, runs its harness's
 t_smoke on the netlist and checks that every valid, o_irq and APB output is known after reset
-from unknown values (19 minutes). `make gls-bridge` synthesizes the bridge at 16 trackers and 4
+from unknown values (30 minutes on a machine shared with other jobs). `make gls-bridge` synthesizes the bridge at 16 trackers and 4
 chains with the full buffer, runs
 t_smoke on the netlist and checks in the simulator that every valid and ready,
 `o_hp_active`, `o_irq`, `o_pready` and `o_pslverr` is known in each cycle after reset from
