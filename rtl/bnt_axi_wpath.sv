@@ -67,9 +67,7 @@ module bnt_axi_wpath
   logic last_beat;
   logic w_take;
 
-  // staging register
-  logic stage_done_r;
-  logic [TW-1:0] stage_idx_r;
+  // staging register, for the beats of a segment before its last
   logic [SLOT_W-1:0] stage_slot_r;
   logic [STRB_W-1:0] stage_mask_r;
   logic stage_poison_r;
@@ -83,8 +81,6 @@ module bnt_axi_wpath
   logic out_poison_r;
   logic [DATA_W-1:0] out_data_r;
   logic out_free;
-  logic out_from_beat;
-  logic out_from_stage;
 
   // beat merge
   logic [DATA_W-1:0] merge_data;
@@ -115,15 +111,15 @@ module bnt_axi_wpath
   // beat acceptance
   assign first = beat_r == '0;
   assign last_beat = beat_r == sq_beats;
-  // closed while i_rst_n is low, as the staging is reset at the next edge
-  assign o_wready = i_rst_n && sq_valid && !stage_done_r && (!first || i_wslot_vld);
+  // A segment's last beat is taken only in a cycle in which the output register is empty or
+  // written, so every segment is presented to the buffer in the cycle after its last beat and
+  // never waits behind an earlier segment (cut-through). Closed while i_rst_n is low, as the
+  // beat position is reset at the next edge.
+  assign out_free = !out_vld_r || i_wseg_ready;
+  assign o_wready = i_rst_n && sq_valid && (!first || i_wslot_vld) && (!last_beat || out_free);
   assign w_take = i_wvalid && o_wready;
   assign sq_pop = w_take && last_beat;
   assign o_wslot_take = w_take && first;
-
-  assign out_free = !out_vld_r || i_wseg_ready;
-  assign out_from_beat = w_take && last_beat && out_free;
-  assign out_from_stage = stage_done_r && out_free;
 
   always_comb begin
     for (int i = 0; i < STRB_W; i++) begin
@@ -139,18 +135,12 @@ module bnt_axi_wpath
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_r <= '0;
-      stage_done_r <= 1'b0;
       out_vld_r <= 1'b0;
     end else begin
       if (w_take) begin
         beat_r <= last_beat ? '0 : beat_r + 1'b1;
       end
-      if (out_from_stage) begin
-        stage_done_r <= 1'b0;
-      end else if (w_take && last_beat && !out_free) begin
-        stage_done_r <= 1'b1;
-      end
-      if (out_from_beat || out_from_stage) begin
+      if (sq_pop) begin
         out_vld_r <= 1'b1;
       end else if (i_wseg_ready) begin
         out_vld_r <= 1'b0;
@@ -159,28 +149,21 @@ module bnt_axi_wpath
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_take && !out_from_beat) begin
-      stage_idx_r <= sq_idx;
-      stage_slot_r <= merge_slot;
-      stage_mask_r <= merge_mask;
+    if (w_take && !last_beat) begin
+      stage_slot_r   <= merge_slot;
+      stage_mask_r   <= merge_mask;
       stage_poison_r <= merge_poison;
-      stage_data_r <= merge_data;
+      stage_data_r   <= merge_data;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_from_beat) begin
+    if (sq_pop) begin
       out_idx_r <= sq_idx;
       out_slot_r <= merge_slot;
       out_mask_r <= merge_mask;
       out_poison_r <= merge_poison;
       out_data_r <= merge_data;
-    end else if (out_from_stage) begin
-      out_idx_r <= stage_idx_r;
-      out_slot_r <= stage_slot_r;
-      out_mask_r <= stage_mask_r;
-      out_poison_r <= stage_poison_r;
-      out_data_r <= stage_data_r;
     end
   end
 
@@ -212,8 +195,9 @@ module bnt_axi_wpath
 
   a_slot_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wslot_take |-> i_wslot_vld);
-  a_stage_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_done_r |-> !w_take);
+  // a segment is presented in the cycle after its last beat
+  a_seg_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_pop |=> out_vld_r);
   a_beat_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_valid |-> beat_r <= sq_beats);
 
