@@ -8,6 +8,8 @@ module tb_axi_split;
   localparam int WATCHDOG = 20000;
   localparam int MAX_CYCLES = 2000000;
   localparam int STALL_LIMIT = 1000;
+  localparam int LAST_WAIT_MIN = 1000;
+  localparam int LAST_FOLLOW_MIN = 2000;
   localparam logic [STRB_W-1:0] ALL_LANES = '1;
 
   // traffic modes
@@ -325,6 +327,7 @@ module tb_axi_split;
   // pointers into the model
   int alloc_ptr;
   int wseg_ptr;
+  int wseg_due;
   int w_burst_q[$];
   int w_beat;
   int w_seg;
@@ -393,6 +396,8 @@ module tb_axi_split;
   int wrap_segs;
   int fixed_segs;
   int cross_4k;
+  int last_waits;
+  int last_follows;
 
   `define TB_ERR(msg) \
     begin \
@@ -584,6 +589,7 @@ module tb_axi_split;
     ar_has = 1'b0;
     alloc_ptr = ws.size();
     wseg_ptr = ws.size();
+    wseg_due = -1;
     w_burst_q.delete();
     w_beat = 0;
     w_seg = 0;
@@ -660,6 +666,30 @@ module tb_axi_split;
     end else begin
       ar_stall = 0;
     end
+  endtask
+
+  // a last beat waits while a segment write is held
+  task automatic check_last_beat();
+    int k;
+    if (w_burst_q.size() == 0) return;
+    k = wb[w_burst_q[0]].first_seg + w_seg;
+    if (w_seg_beat != ws[k].nbeats - 1 || !wseg_valid || wseg_ready) return;
+    if (wvalid) last_waits++;
+    if (wready) begin
+      `TB_ERR($sformatf("wready for the last beat of segment %0d while segment write %0d is held",
+                        k, wseg_ptr))
+    end
+  endtask
+
+  // segment presented in the cycle after its last beat
+  task automatic check_wseg_due();
+    if (wseg_due < 0) return;
+    if (!wseg_valid || int'(wseg_idx) != ws[wseg_due].trk || wseg_ptr != wseg_due) begin
+      `TB_ERR($sformatf(
+                  "segment write %0d not presented after its last beat: got valid %b trk %0d, want trk %0d, %0d earlier unwritten",
+                  wseg_due, wseg_valid, wseg_idx, ws[wseg_due].trk, wseg_due - wseg_ptr))
+    end
+    wseg_due = -1;
   endtask
 
   // aw handshake
@@ -780,6 +810,8 @@ module tb_axi_split;
     w_beat++;
     w_seg_beat++;
     if (w_seg_beat == ws[k].nbeats) begin
+      wseg_due = k;
+      if (wseg_valid && wseg_ready) last_follows++;
       w_seg++;
       w_seg_beat = 0;
     end
@@ -1018,6 +1050,10 @@ module tb_axi_split;
     bit progress;
     cycle++;
     progress = 1'b0;
+
+    // a reset in this cycle does not take back a segment presented at the last edge
+    check_wseg_due();
+
     if (!rst_n) begin
       // the cycle in which rst_n falls is not yet a reset cycle
       if (in_reset) begin
@@ -1051,6 +1087,7 @@ module tb_axi_split;
       end
       if (berr_ev && !(bvalid && bready)) `TB_ERR("berr event without a b handshake")
       check_stalls();
+      check_last_beat();
 
       // handshakes, oldest stage first
       if (bvalid && bready) begin
@@ -1465,11 +1502,18 @@ module tb_axi_split;
 
     if (first_aw_checks != resets) `TB_ERR("first cycle after reset not checked")
     if (!meas_seen) `TB_ERR("line rate not measured")
+    if (last_waits < LAST_WAIT_MIN || last_follows < LAST_FOLLOW_MIN) begin
+      `TB_ERR($sformatf(
+                  "last beats: %0d cycles waiting on a held segment write, %0d taken behind a segment write, want %0d and %0d",
+                  last_waits, last_follows, LAST_WAIT_MIN, LAST_FOLLOW_MIN))
+    end
     if (verbose) begin
       $display("bursts %0d segments %0d reads %0d lines %0d wrap segs %0d fixed segs %0d",
                wb.size(), ws.size(), rb.size(), rr.size(), wrap_segs, fixed_segs);
       $display("4k crossings %0d narrow read beats %0d chain waits %0d btab waits %0d", cross_4k,
                narrow_rbeats, chain_wait, btab_wait);
+      $display("last beats waiting on a held segment write %0d, taken behind a segment write %0d",
+               last_waits, last_follows);
     end
     if (errors != 0) $fatal(1, "TEST FAILED seed=%0d errors=%0d", seed, errors);
     $display("TEST PASSED seed=%0d", seed);
