@@ -321,9 +321,12 @@ resolved stash and core, the covered flag and the last flag.
 A data slot is taken from the pool at a segment's first W beat. The beats of a segment merge
 in a staging register, byte by byte under their strobes, and the segment is written to its
 slot once, at its end, with its byte mask and poison. That write is the wseg handshake and
-sets data_done. At line rate the buffer's write port carries one segment a cycle. The depth of
-the W input path and the way beats that lead their AW are held are left to bnt_axi_in's
-design.
+sets data_done. The last beat of a segment is merged straight into the W path's output
+register and is taken only in a cycle in which that register is empty or written. Every
+segment is therefore offered to the buffer in the cycle after its last beat and never waits
+behind an earlier segment, which the cut-through needs. At line rate the buffer's write port
+carries one segment a cycle. The depth of the W input path and the way beats that lead their
+AW are held are left to bnt_axi_in's design.
 
 bnt_axi_in counts commits and posts per burst. It sends B once every line of a burst has
 posted, in AW order per ID, with SLVERR when a W beat of the burst was poisoned. A burst's

@@ -12,8 +12,8 @@ commit queue reads it, in place of a merge copy in the buffer. Row RT1 comes fro
 reading of the read turns against the request fairness rule. Rows RC1 and RC2 come from a
 check of the change that starts commit selection at registers, with the starved line
 committing in the cycle after its grant. Rows LR1 to LR5 are faults found in the released
-design by directed cases, and rows PR1 to PR4 come from a check of the change that mends
-them. Where a later fix replaced an earlier one, the row gives the fix in force.
+design by directed cases, row LR6 a fault of LR5's fix found the same way, and rows PR1 to
+PR4 come from a check of the change that mends LR1 to LR4. Where a later fix replaced an earlier one, the row gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
 ``make model``.
@@ -386,6 +386,19 @@ The covering tests are top-level tests of the harness. The protocol models are r
        adds two and every cycle takes one off, so a long run of partial segments alternates
        with its old data.
      - t_dr11, 0.496 lines per cycle (passes, make test)
+   * - LR6
+     - Home latency 70 for OWN and OWN_D and 30 for RD_ONCE, W held back. 25 one-beat
+       partial segments on IDs 2 to 13, then a full stashed line X on ID 1 whose grant comes
+       before W is let go, and an 8-line read. The last partial segment waits for its pace
+       in the W output register when X's last beat is taken, X's segment goes to the
+       staging register and then waits for two RD_DATA writes, and its WR_STASH is
+       presented 5 cycles after its last beat. An RD_DATA handshaken in the cycle before
+       the last beat holds the earlier segment and delays X the same way.
+     - major
+     - The W path takes a segment's last beat only in a cycle in which its output register
+       is empty or written, so every segment is offered to the buffer in the cycle after
+       its last beat. The staging register only gathers the beats before the last.
+     - t_repair_cut_paced and t_repair_cut_blocked (pass, make test)
    * - PR1
      - An upgrade loaded into the request output register in the decision cycle of the
        snoop that takes the line would be presented after the loss, as a second request of

@@ -266,7 +266,9 @@ taken only after its burst's AW has been accepted and the beat's segment has a t
 o_wready is low while no such segment is waiting for data. The first beat of a segment can be
 taken in the cycle after the segment's tracker is allocated. o_wready can also be low for the
 first beat of a segment while the buffer has OLD_SLOT_RESERVE or fewer free slots, and for
-any beat while the W staging register cannot pass its segment on.
+the last beat of a segment while the segment before it waits for the buffer's write port
+(Where requests meet, Buffer write port). Every segment is presented to the write port in the
+cycle after its last beat.
 
 AWUSER and WUSER
 ----------------
@@ -956,7 +958,7 @@ Where requests meet
        another ready head the order is free.
    * - Buffer write port
      - Inbound data first, then W segments. A W segment waits while the port is taken, and
-       o_wready may fall. A partial segment, one whose strobes leave holes, also waits while
+       o_wready is low for the next segment's last beat while it waits. A partial segment, one whose strobes leave holes, also waits while
        the pace count is above 16. The count rises by two in the cycle in which a partial
        segment is written and falls by one in every cycle in which it is above zero, so a
        run of more than 16 partial segments is written in every second cycle.
@@ -1047,9 +1049,8 @@ write-data message (WR_STASH for a stashed line) is presented no later than 4 cy
 the handshake of the line's last W beat. The testbench can establish these conditions at the
 ports when every earlier line of the chain has posted, the line's grant was handshaken before
 its last W beat, every other line granted before its last W beat has posted by then, no GRANT
-or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last W beat, no
-partial segment waits for its pace in that cycle, and no snoop of the line is handshaken
-between its grant and its write-data message.
+or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last W beat, and
+no snoop of the line is handshaken between its grant and its write-data message.
 
 Errors
 ======
