@@ -1,5 +1,8 @@
 #include <algorithm>
+#include <string>
 #include <vector>
+
+#include <map>
 
 #include "tb_tests.h"
 
@@ -367,6 +370,243 @@ TB_TEST(t_repair_same_cycle_grant, 100000) { early_answer(env, kReqOwn, true); }
 TB_TEST(t_repair_early_grant_d, 100000) { early_answer(env, kReqOwnD, false); }
 
 TB_TEST(t_repair_same_cycle_grant_d, 100000) { early_answer(env, kReqOwnD, true); }
+
+// what line X of one round of a cut-through sweep met
+struct CutRound {
+  std::string label;
+  uint64_t release = 0;
+  uint64_t before = 0;
+  uint64_t x = 0;
+  std::vector<uint64_t> inbound;
+};
+
+const CutCheck::Result* result_of(const CutCheck& cut, uint64_t line) {
+  const auto& results = cut.results();
+  for (auto it = results.rbegin(); it != results.rend(); ++it) {
+    if (it->line == line) return &*it;
+  }
+  return nullptr;
+}
+
+// inbound handshakes near X's last beat, as offsets from it
+std::string near_beat(const std::vector<uint64_t>& cycles, uint64_t beat) {
+  std::string text;
+  for (uint64_t cycle : cycles) {
+    if (cycle + 8 < beat || cycle > beat + 8) continue;
+    char item[16];
+    snprintf(item, sizeof(item), "%s%+d", text.empty() ? "" : " ", static_cast<int>(cycle - beat));
+    text += item;
+  }
+  return text.empty() ? "none" : text;
+}
+
+// checks that enough rounds had X qualify, names every late round and sums up the sweep
+void cut_summary(Env& env, CutCheck& cut, const std::vector<CutRound>& rounds, size_t least, const char* before) {
+  cut.finish();
+  size_t qualified = 0;
+  size_t late = 0;
+  size_t pressed = 0;
+  std::map<std::string, int> missed;
+  for (const CutRound& round : rounds) {
+    const CutCheck::Result* result = result_of(cut, round.x);
+    if (!result) {
+      env.log.error(env.cycle(), "test", "round with %s: line X never took its last W beat", round.label.c_str());
+      continue;
+    }
+    const CutCheck::Result& x = *result;
+    if (!x.qualified) {
+      missed[x.missed.substr(0, x.missed.find(" in cycle"))]++;
+      continue;
+    }
+    qualified++;
+    auto at = [&](uint64_t cycle) { return std::count(round.inbound.begin(), round.inbound.end(), cycle) > 0; };
+    pressed += at(x.beat + 1) && at(x.beat + 2);
+    if (x.shown && x.shown <= x.beat + CutCheck::kBound) continue;
+    late++;
+    env.log.error(x.posted, "test",
+                  "%s, W released in cycle %llu: %s last beat in cycle %llu, X's last beat in cycle %llu, "
+                  "inbound handshakes at X%s, WR_STASH shown in cycle %llu, %llu cycles after X's beat (bound 4)",
+                  round.label.c_str(), ull(round.release), before, ull(round.before), ull(x.beat),
+                  near_beat(round.inbound, x.beat).c_str(), ull(x.shown), ull(x.shown - x.beat));
+  }
+  std::string reasons;
+  for (const auto& [reason, count] : missed) reasons += "; " + std::to_string(count) + " " + reason;
+  expect(env, qualified >= least, "line X met the cut-through conditions in %zu of %zu rounds, at least %zu needed",
+         qualified, rounds.size(), least);
+  note(env, "X met the conditions in %zu of %zu rounds (at least %zu needed), %zu of them with inbound data in both "
+       "cycles after its last beat, %zu late; lines checked %llu, in time %llu%s",
+       qualified, rounds.size(), least, pressed, late, ull(cut.qualified()), ull(cut.in_time()), reasons.c_str());
+}
+
+// 25 partial one-beat segments, paced at the buffer, then a whole stashed line X whose
+// ownership is held; the RD_DATA of 8 read lines land around X's last beat as the read's AR
+// moves against the release of W from round to round
+TB_TEST(t_repair_cut_paced, 400000) {
+  start(env);
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 70;
+  home.read_latency = 30;
+  const int user = 1 << kAwuserStash | 9 << kAwuserCoreLsb;
+  const int partials = 25;
+  const std::vector<int> read_offsets = {-16, -14, -12, -10, -8, -6, -4};
+  const int first_latency = 24;
+  const int last_latency = 40;
+  const size_t least = 12;
+  CutCheck cut(env);
+
+  uint64_t x = 0;
+  uint64_t reads = 0;
+  uint64_t x_requested = 0;
+  uint64_t release = kForever;
+  uint64_t read_at = kForever;
+  uint64_t last_partial = 0;
+  std::vector<uint64_t> inbound;
+  env.axi.w_gate = [&](uint64_t cycle, const WriteBurst&, size_t) { return cycle >= release; };
+  env.axi.w_hooks.push_back([&](uint64_t cycle, const WriteBurst& burst, size_t) {
+    if (burst.aw.size == 5) last_partial = cycle;
+  });
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (event.line == x && event.op == kReqOwn && !x_requested) x_requested = cycle;
+  });
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t, int, int) { inbound.push_back(cycle); });
+  env.home.read_data_hooks.push_back([&](uint64_t cycle, uint64_t, int) { inbound.push_back(cycle); });
+  env.tickers.push_back([&](uint64_t cycle) {
+    if (cycle == read_at) env.axi.read(read_of(20, addr_of(reads), 7));
+  });
+
+  std::vector<CutRound> rounds;
+  for (int offset : read_offsets) {
+    for (int latency = first_latency; latency <= last_latency; latency++) {
+      const uint64_t base = 0xAC0000 + 0x100 * static_cast<uint64_t>(rounds.size());
+      x = base + 0x40;
+      reads = base + 0x80;
+      x_requested = 0;
+      release = read_at = kForever;
+      inbound.clear();
+      home.read_latency = latency;
+      for (int k = 0; k < partials; k++) {
+        uint64_t addr = addr_of(base + k) + 32 * (k % 2);
+        env.axi.write(env.axi.make_write(2 + k % 12, addr, 0, 5, kBurstIncr, 0, env.rng));
+      }
+      env.axi.write(env.axi.make_lines(1, x, 1, user, env.rng));
+      if (!env.run_until([&] { return x_requested != 0; }, 2000, "OWN of line X")) return;
+
+      // W opens 5 cycles after X's grant is due
+      release = x_requested + home.grant_latency + 5;
+      read_at = release + offset;
+      if (!env.drain(20000)) return;
+
+      CutRound round;
+      char label[64];
+      snprintf(label, sizeof(label), "AR at W release %+d, read latency %d", offset, latency);
+      round.label = label;
+      round.release = release;
+      round.before = last_partial;
+      round.x = x;
+      round.inbound = inbound;
+      const CutCheck::Result* result = result_of(cut, x);
+      if (env.options().verbose && result) {
+        printf("  %s: release %llu, last partial %llu, X beat %llu shown %llu, inbound %s: %s\n", label,
+               ull(release), ull(last_partial), ull(result->beat), ull(result->shown),
+               near_beat(inbound, result->beat).c_str(), result->qualified ? "qualified" : result->missed.c_str());
+      }
+      rounds.push_back(round);
+    }
+  }
+  env.axi.w_gate = nullptr;
+  settle(env, 50000);
+  cut_summary(env, cut, rounds, least, "last partial");
+}
+
+// a partial segment whose last beat meets an RD_DATA, then X's last beat in the next cycle and
+// two more RD_DATA right after it; the release of W moves around the RD_DATA from round to round
+TB_TEST(t_repair_cut_blocked, 400000) {
+  start(env);
+  HomeConfig& home = env.home.config();
+  home.grant_latency = 70;
+  home.read_latency = 30;
+  const int user = 1 << kAwuserStash | 12 << kAwuserCoreLsb;
+  const int first_offset = -6;
+  const int last_offset = 6;
+  const size_t least = 8;
+  CutCheck cut(env);
+
+  uint64_t x = 0;
+  uint64_t reads = 0;
+  uint64_t x_granted = 0;
+  uint64_t read_done = 0;
+  uint64_t release = kForever;
+  uint64_t before = 0;
+  int offset = 0;
+  std::vector<uint64_t> inbound;
+  std::vector<std::pair<uint64_t, ArEvent>> scheduled;
+  env.axi.w_gate = [&](uint64_t cycle, const WriteBurst&, size_t) { return cycle >= release; };
+  env.axi.w_hooks.push_back([&](uint64_t cycle, const WriteBurst& burst, size_t) {
+    if (burst.aw.id == 2) before = cycle;
+  });
+  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) {
+    inbound.push_back(cycle);
+    if (line == x && !x_granted) x_granted = cycle;
+  });
+  env.home.read_data_hooks.push_back([&](uint64_t cycle, uint64_t, int) { inbound.push_back(cycle); });
+  // the first RD_DATA is due a read latency after the first RD_ONCE, and W opens around it
+  env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (event.op != kReqRdOnce || read_done) return;
+    read_done = cycle + home.read_latency;
+    release = read_done + offset;
+  });
+  env.tickers.push_back([&](uint64_t cycle) {
+    for (const auto& [at, ar] : scheduled) {
+      if (at == cycle) env.axi.read(ar);
+    }
+  });
+
+  std::vector<CutRound> rounds;
+  for (int shape = 0; shape < 2; shape++) {
+    for (offset = first_offset; offset <= last_offset; offset++) {
+      const uint64_t base = 0xAE0000 + 0x100 * static_cast<uint64_t>(rounds.size());
+      x = base + 1;
+      reads = base + 0x10;
+      x_granted = 0;
+      read_done = 0;
+      release = kForever;
+      inbound.clear();
+      scheduled.clear();
+
+      // P, the segment before X: one beat of 32 bytes, or three of 16 bytes
+      if (shape == 0) {
+        env.axi.write(env.axi.make_write(2, addr_of(base), 0, 5, kBurstIncr, 0, env.rng));
+      } else {
+        env.axi.write(env.axi.make_write(2, addr_of(base), 2, 4, kBurstIncr, 0, env.rng));
+      }
+      env.axi.write(env.axi.make_lines(1, x, 1, user, env.rng));
+      if (!env.run_until([&] { return x_granted != 0; }, 2000, "GRANT of line X")) return;
+
+      // RD_ONCE of one line, then of two lines two cycles later, so the RD_DATA come at d, d+2, d+3
+      scheduled.push_back({env.cycle(), read_of(20, addr_of(reads), 0)});
+      scheduled.push_back({env.cycle() + 2, read_of(20, addr_of(reads + 1), 1)});
+      if (!env.drain(20000)) return;
+
+      CutRound round;
+      round.label = std::string(shape ? "P of three 16-byte beats" : "P of one 32-byte beat") + ", W released at the first RD_DATA " +
+                    (offset < 0 ? "- " : "+ ") + std::to_string(std::abs(offset));
+      round.release = release;
+      round.before = before;
+      round.x = x;
+      round.inbound = inbound;
+      const CutCheck::Result* result = result_of(cut, x);
+      if (env.options().verbose && result) {
+        printf("  shape %d offset %+d: release %llu, P beat %llu, X beat %llu shown %llu, inbound %s: %s\n", shape,
+               offset, ull(release), ull(before), ull(result->beat), ull(result->shown),
+               near_beat(inbound, result->beat).c_str(), result->qualified ? "qualified" : result->missed.c_str());
+      }
+      rounds.push_back(round);
+    }
+  }
+  env.axi.w_gate = nullptr;
+  settle(env, 50000);
+  cut_summary(env, cut, rounds, least, "P's");
+}
 
 }  // namespace
 

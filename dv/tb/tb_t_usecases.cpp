@@ -91,77 +91,55 @@ TB_TEST(t_line_rate_snoop, 6000000) { line_rate(env, 5, 0.80); }
 void cut_through(Env& env, bool stash, bool packets) {
   start(env);
   const int core = 5;
-  std::map<uint64_t, uint64_t> granted;  // line -> grant handshake, until posted
+  CutCheck cut(env);
+  std::set<uint64_t> in_flight;  // requested and not posted
+  std::set<uint64_t> granted;
   std::set<uint64_t> posted;
-  std::map<uint64_t, uint64_t> snooped;
-  std::map<uint64_t, uint64_t> deadline;
-  std::map<uint64_t, uint64_t> strobes;
   std::set<uint64_t> must_stash;
   std::map<uint64_t, uint64_t> requested;
-  std::map<uint64_t, uint64_t> last_beat;
-  int qualified = 0;
-  int in_time = 0;
 
   env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
+    if (event.op == kReqRdOnce) return;
+    in_flight.insert(event.line);
     if (!requested.count(event.line)) requested[event.line] = cycle;
   });
-  env.home.grant_hooks.push_back([&](uint64_t cycle, uint64_t line, int, int) { granted[line] = cycle; });
-  env.home.snoop_hooks.push_back([&](uint64_t cycle, uint64_t line, int) { snooped[line] = cycle; });
-  env.home.post_hooks.push_back([&](uint64_t cycle, const WdEvent& event, uint64_t shown) {
+  env.home.grant_hooks.push_back([&](uint64_t, uint64_t line, int, int) { granted.insert(line); });
+  env.home.post_hooks.push_back([&](uint64_t cycle, const WdEvent& event, uint64_t) {
+    in_flight.erase(event.line);
     granted.erase(event.line);
     posted.insert(event.line);
     if (stash && must_stash.count(event.line) && (event.op != kWdStash || event.core != core)) {
       env.log.error(cycle, "test", "line 0x%llx went as %s to core %d, expected WR_STASH to core %d",
                     static_cast<unsigned long long>(event.line), wd_name(event.op), event.core, core);
     }
-    auto it = deadline.find(event.line);
-    if (it == deadline.end()) return;
-    if (shown > it->second) {
-      env.log.error(cycle, "test", "%s of line 0x%llx shown at cycle %llu, %llu cycles after its last beat",
-                    wd_name(event.op), static_cast<unsigned long long>(event.line),
-                    static_cast<unsigned long long>(shown), static_cast<unsigned long long>(shown - (it->second - 4)));
-    } else {
-      in_time++;
-    }
-    deadline.erase(it);
   });
 
-  // a beat goes out once its burst's lines are granted and the line before it has posted
+  // one line in flight at a time: a request is taken only while no other line is requested or
+  // unposted, so that no other grant is outstanding at a line's last beat
+  HomeConfig& home = env.home.config();
+  home.req_hold.push_back({0, 1ull << 40});
+  const size_t hold = home.req_hold.size() - 1;
+  env.tickers.push_back([&env, &in_flight, hold](uint64_t cycle) {
+    // the pins of the cycle before: a request shown and not taken there is shown again now
+    const Ports& pins = env.ports();
+    if (!pins.o_hp_req_valid || pins.i_hp_req_ready) return;
+    bool alone = in_flight.empty() || (in_flight.size() == 1 && *in_flight.begin() == pins.o_hp_req_addr);
+    if (alone) env.home.config().req_hold[hold].start = cycle + 1;
+  });
+
+  // a beat goes out once its line is granted and the line before it has posted
   env.axi.w_gate = [&](uint64_t, const WriteBurst& burst, size_t beat) {
     auto lanes = beat_lanes(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst);
-    for (const auto& each : lanes) {
-      if (!granted.count(each.line) && !posted.count(each.line)) return false;
-    }
-    uint64_t first = lanes[0].line;
     uint64_t line = lanes[beat].line;
-    return line == first || posted.count(line - 1);
+    return granted.count(line) && (line == lanes[0].line || posted.count(line - 1));
   };
   env.axi.w_hooks.push_back([&](uint64_t cycle, const WriteBurst& burst, size_t beat) {
     auto lanes = beat_lanes(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst);
     uint64_t line = lanes[beat].line;
-    if (beat == 0 || lanes[beat - 1].line != line) strobes[line] = 0;
-    strobes[line] |= burst.beats[beat].strb;
     bool last_of_line = beat + 1 == lanes.size() || lanes[beat + 1].line != line;
-    if (!last_of_line) return;
-    last_beat[line] = cycle;
-    if (requested.count(line) && requested[line] > cycle) {
+    if (last_of_line && (!requested.count(line) || requested[line] > cycle)) {
       env.log.error(cycle, "test", "line 0x%llx requested only after its last beat",
                     static_cast<unsigned long long>(line));
-    }
-    uint64_t first = lanes[0].line;
-    bool earlier_posted = true;
-    for (uint64_t other = first; other < line; other++) earlier_posted = earlier_posted && posted.count(other);
-    auto grant = granted.find(line);
-    bool held = grant != granted.end() && grant->second < cycle;
-    bool older_posted = true;
-    for (const auto& entry : granted) {
-      if (held && entry.first != line && entry.second < grant->second) older_posted = false;
-    }
-    auto snoop = snooped.find(line);
-    bool quiet = snoop == snooped.end() || snoop->second + 2 < cycle;
-    if (strobes[line] == kFullMask && earlier_posted && held && older_posted && quiet) {
-      qualified++;
-      deadline[line] = cycle + 4;
     }
   });
 
@@ -205,13 +183,18 @@ void cut_through(Env& env, bool stash, bool packets) {
   }
   env.axi.w_gate = nullptr;
   settle(env);
-  for (const auto& entry : deadline) {
-    env.log.error(env.cycle(), "test", "line 0x%llx met the cut-through conditions and was never written",
-                  static_cast<unsigned long long>(entry.first));
+  cut.finish();
+  expect(env, cut.qualified() == static_cast<uint64_t>(full_lines),
+         "%llu of %d whole lines met the cut-through conditions at the ports",
+         static_cast<unsigned long long>(cut.qualified()), full_lines);
+  for (const auto& result : cut.results()) {
+    if (!result.qualified) {
+      note(env, "line 0x%llx, last beat in cycle %llu: %s", static_cast<unsigned long long>(result.line),
+           static_cast<unsigned long long>(result.beat), result.missed.c_str());
+    }
   }
-  expect(env, qualified == full_lines, "%d of %d whole lines met the cut-through conditions at the ports", qualified,
-         full_lines);
-  note(env, "%d lines cut through, %d written within 4 cycles of their last beat", qualified, in_time);
+  note(env, "%llu lines cut through, %llu written within 4 cycles of their last beat",
+       static_cast<unsigned long long>(cut.qualified()), static_cast<unsigned long long>(cut.in_time()));
 }
 
 TB_TEST(t_stash_cut, 400000) { cut_through(env, true, false); }

@@ -144,6 +144,199 @@ void BoundCheck::check(uint64_t extra) {
        static_cast<unsigned long long>(latency));
 }
 
+CutCheck::CutCheck(Env& env) : env_(env) {
+  env_.axi.aw_hooks.push_back([this](uint64_t, const WriteBurst& burst) {
+    const AwEvent& aw = burst.aw;
+    auto lanes = beat_lanes(aw.addr, aw.len, aw.size, aw.burst);
+    for (size_t beat = 0; beat < lanes.size();) {
+      size_t end = beat + 1;
+      while (end < lanes.size() && lanes[end].line == lanes[beat].line) end++;
+      Segment segment{aw.id, lanes[beat].line, end - beat};
+      segment.stash = stash_enabled_ && (aw.user >> kAwuserStash & 1);
+      segment.core = aw.user >> kAwuserCoreLsb & (kNumCores - 1);
+      size_t index = segments_.size();
+      segments_.push_back(segment);
+      w_order_.push_back(index);
+      open_by_id_[aw.id].insert(index);
+      open_by_line_[segment.line].push_back(index);
+      beat = end;
+    }
+  });
+
+  env_.axi.w_hooks.push_back([this](uint64_t cycle, const WriteBurst& burst, size_t beat) {
+    if (w_order_.empty()) {
+      env_.log.error(cycle, "cut", "W beat taken with no segment waiting; beats ahead of their AW are not followed");
+      return;
+    }
+    size_t index = w_order_.front();
+    Segment& segment = segments_[index];
+    segment.strobes |= burst.beats[beat].strb;
+    segment.poison = segment.poison || burst.beats[beat].poison;
+    if (--segment.beats_left > 0) return;
+    w_order_.pop_front();
+    last_beats_.push_back({index, cycle});
+  });
+
+  env_.home.grant_hooks.push_back([this](uint64_t cycle, uint64_t line, int tag, int op) {
+    granted_[tag] = Grant{line, cycle, op};
+  });
+  env_.home.snoop_hooks.push_back([this](uint64_t cycle, uint64_t line, int) { snoops_[line].push_back(cycle); });
+
+  // the home sees the writes of one line in allocation order, whatever their IDs
+  env_.home.post_hooks.push_back([this](uint64_t cycle, const WdEvent& event, uint64_t shown) {
+    auto grant = granted_.find(event.tag);
+    if (grant != granted_.end() && grant->second.line == event.line) granted_.erase(grant);
+    auto open = open_by_line_.find(event.line);
+    if (open == open_by_line_.end() || open->second.empty()) return;
+    size_t index = open->second.front();
+    open->second.pop_front();
+    if (open->second.empty()) open_by_line_.erase(open);
+    open_by_id_[segments_[index].id].erase(index);
+    if (waiting_.erase(index)) judge_post(cycle, event, shown, index);
+  });
+
+  // every handshake of a cycle is in once the next cycle starts
+  env_.tickers.push_back([this](uint64_t cycle) { judge_beats(cycle); });
+
+  env_.reset_hooks.push_back([this](uint64_t) {
+    for (size_t index : waiting_) {
+      Result& result = results_[segments_[index].result];
+      result.qualified = false;
+      result.missed = "dropped by reset";
+    }
+    waiting_.clear();
+    w_order_.clear();
+    open_by_id_.clear();
+    open_by_line_.clear();
+    granted_.clear();
+    snoops_.clear();
+    last_beats_.clear();
+  });
+}
+
+void CutCheck::judge_beats(uint64_t cycle) {
+  if (last_beats_.empty() || env_.in_reset()) return;
+  const Ports& pins = env_.ports();
+  bool inbound = (pins.i_hp_rsp_valid && pins.o_hp_rsp_ready) || (pins.i_hp_rd_valid && pins.o_hp_rd_ready);
+  for (auto [index, beat] : last_beats_) {
+    Segment& segment = segments_[index];
+    if (segment.strobes != kFullMask) continue;
+    segment.result = static_cast<int>(results_.size());
+    results_.push_back(Result());
+    Result& result = results_.back();
+    result.line = segment.line;
+    result.id = segment.id;
+    result.beat = beat;
+    if (beat + 1 != cycle) {
+      result.missed = "last beat not seen in the cycle after it";
+      env_.log.error(cycle, "cut", "last beat of line 0x%llx in cycle %llu judged late",
+                     static_cast<unsigned long long>(segment.line), static_cast<unsigned long long>(beat));
+      continue;
+    }
+    result.missed = conditions(segment, beat, inbound, result);
+    result.qualified = result.missed.empty();
+    if (result.qualified) waiting_.insert(index);
+  }
+  last_beats_.clear();
+}
+
+std::string CutCheck::conditions(const Segment& segment, uint64_t beat, bool inbound, Result& result) {
+  char text[160];
+  auto line_hex = [](uint64_t line) { return static_cast<unsigned long long>(line); };
+  auto cycle_of = [](uint64_t cycle) { return static_cast<unsigned long long>(cycle); };
+  const auto& chain = open_by_id_[segment.id];
+  size_t index = static_cast<size_t>(&segment - segments_.data());
+  if (*chain.begin() != index) {
+    const Segment& earlier = segments_[*chain.begin()];
+    snprintf(text, sizeof(text), "line 0x%llx, earlier on ID %d, not posted", line_hex(earlier.line), segment.id);
+    return text;
+  }
+  if (open_by_line_[segment.line].front() != index) return "an earlier write of the line not posted";
+
+  int tag = -1;
+  for (const auto& [each, grant] : granted_) {
+    if (grant.line == segment.line) tag = each;
+  }
+  if (tag < 0) return "not granted before its last beat";
+  const Grant& own = granted_[tag];
+  result.grant = own.cycle;
+  if (own.op != kReqOwn) return "granted by GRANT_D";
+  if (own.cycle >= beat) return "granted in its last-beat cycle";
+  for (const auto& [each, grant] : granted_) {
+    if (each == tag) continue;
+    snprintf(text, sizeof(text), "line 0x%llx, granted in cycle %llu, not posted", line_hex(grant.line),
+             cycle_of(grant.cycle));
+    return text;
+  }
+  if (inbound) return "GRANT, GRANT_D or RD_DATA handshaken in its last-beat cycle";
+  auto snooped = snoops_.find(segment.line);
+  if (snooped != snoops_.end()) {
+    for (uint64_t cycle : snooped->second) {
+      if (cycle < own.cycle) continue;
+      snprintf(text, sizeof(text), "snooped in cycle %llu", cycle_of(cycle));
+      return text;
+    }
+  }
+  return "";
+}
+
+void CutCheck::judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, size_t index) {
+  const Segment& segment = segments_[index];
+  Result& result = results_[segment.result];
+  result.shown = shown;
+  result.posted = cycle;
+  auto snooped = snoops_.find(segment.line);
+  if (snooped != snoops_.end()) {
+    for (uint64_t snoop : snooped->second) {
+      if (snoop < result.grant) continue;
+      char text[64];
+      snprintf(text, sizeof(text), "snooped in cycle %llu", static_cast<unsigned long long>(snoop));
+      result.qualified = false;
+      result.missed = text;
+      return;
+    }
+  }
+  qualified_++;
+  if (shown > result.beat + kBound) {
+    env_.log.error(cycle, "cut", "line 0x%llx of ID %d met the cut-through conditions: last W beat in cycle %llu, %s shown in cycle %llu, %llu cycles after, bound %llu",
+                   static_cast<unsigned long long>(segment.line), segment.id, static_cast<unsigned long long>(result.beat),
+                   wd_name(event.op), static_cast<unsigned long long>(shown),
+                   static_cast<unsigned long long>(shown - result.beat), static_cast<unsigned long long>(kBound));
+  } else {
+    in_time_++;
+  }
+
+  bool stash = segment.stash && !segment.poison;
+  if (stash && (event.op != kWdStash || event.core != segment.core)) {
+    env_.log.error(cycle, "cut", "line 0x%llx written as %s to core %d, WR_STASH to core %d expected",
+                   static_cast<unsigned long long>(segment.line), wd_name(event.op), event.core, segment.core);
+  }
+  if (segment.poison && event.op != kWdWb) {
+    env_.log.error(cycle, "cut", "poisoned line 0x%llx written as %s", static_cast<unsigned long long>(segment.line),
+                   wd_name(event.op));
+  }
+}
+
+void CutCheck::finish() {
+  judge_beats(env_.cycle());
+  for (size_t index : waiting_) {
+    const Segment& segment = segments_[index];
+    Result& result = results_[segment.result];
+    auto snooped = snoops_.find(segment.line);
+    bool lost = snooped != snoops_.end() &&
+                std::any_of(snooped->second.begin(), snooped->second.end(), [&](uint64_t c) { return c >= result.grant; });
+    if (lost) {
+      result.qualified = false;
+      result.missed = "snooped";
+      continue;
+    }
+    qualified_++;
+    env_.log.error(env_.cycle(), "cut", "line 0x%llx of ID %d met the cut-through conditions at its last W beat in cycle %llu and was never written",
+                   static_cast<unsigned long long>(segment.line), segment.id, static_cast<unsigned long long>(result.beat));
+  }
+  waiting_.clear();
+}
+
 void snoop_after_grant(Env& env, std::map<uint64_t, int>& delays, int agent) {
   // the home grants an uncontended request exactly its latency after the handshake
   env.home.request_hooks.push_back([&env, &delays, agent](uint64_t cycle, const ReqEvent& event) {

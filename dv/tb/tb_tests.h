@@ -2,6 +2,7 @@
 
 #include <deque>
 #include <map>
+#include <set>
 
 #include "tb_env.h"
 
@@ -69,6 +70,71 @@ class BoundCheck {
   std::map<uint64_t, std::deque<std::pair<int, size_t>>> unposted_;
   uint64_t worst_ = 0;
   uint64_t crossed_ = 0;
+};
+
+// write data of every whole line that meets the interface's port conditions for a cut-through,
+// checked against 4 cycles from the line's last W beat
+class CutCheck {
+ public:
+  struct Result {
+    uint64_t line = 0;
+    int id = 0;
+    uint64_t beat = 0;
+    uint64_t grant = 0;
+    uint64_t shown = 0;
+    uint64_t posted = 0;
+    bool qualified = false;
+    // the first condition that the line missed, empty while it qualifies
+    std::string missed;
+  };
+
+  explicit CutCheck(Env& env);
+  // a line that qualified and was never written is an error
+  void finish();
+  uint64_t qualified() const { return qualified_; }
+  uint64_t in_time() const { return in_time_; }
+  // every segment with all 64 strobes set, in the order of their last beats
+  const std::vector<Result>& results() const { return results_; }
+  // the CTRL.STASH_EN that lines split from here on see
+  void stash_enabled(bool enabled) { stash_enabled_ = enabled; }
+
+  static constexpr uint64_t kBound = 4;
+
+ private:
+  struct Segment {
+    int id;
+    uint64_t line;
+    size_t beats_left;
+    uint64_t strobes = 0;
+    bool poison = false;
+    bool stash = false;
+    int core = 0;
+    int result = -1;
+  };
+  struct Grant {
+    uint64_t line;
+    uint64_t cycle;
+    int op;
+  };
+
+  void judge_beats(uint64_t cycle);
+  void judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, size_t index);
+  std::string conditions(const Segment& segment, uint64_t beat, bool inbound, Result& result);
+
+  Env& env_;
+  bool stash_enabled_ = true;
+  std::vector<Segment> segments_;
+  std::deque<size_t> w_order_;
+  std::map<int, std::set<size_t>> open_by_id_;
+  std::map<uint64_t, std::deque<size_t>> open_by_line_;
+  std::map<int, Grant> granted_;
+  std::map<uint64_t, std::vector<uint64_t>> snoops_;
+  // segments whose last beat came in the cycle before, judged once that cycle's handshakes are all in
+  std::vector<std::pair<size_t, uint64_t>> last_beats_;
+  std::set<size_t> waiting_;
+  std::vector<Result> results_;
+  uint64_t qualified_ = 0;
+  uint64_t in_time_ = 0;
 };
 
 }  // namespace tb
