@@ -88,7 +88,12 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        over 3,000 lines (100,000 in ``make -C dv/tb full``). The rate is reported, with no
        target.
    * - t_stash_cut, t_dr10, t_sr5
-     - Cut-through lines, stashed and not. Write data within 4 cycles of the last W beat.
+     - Cut-through lines, stashed and not, in bursts of whole lines, narrow bursts and
+       100-byte packets. The home takes one line's request at a time, and each beat waits for
+       its line's grant, so every whole line must meet the cut-through conditions at the
+       ports and be written within 4 cycles of its last W beat. The conditions are those of
+       the interface's Performance section, checked from port events by CutCheck
+       (dv/tb/tb_tests.h), which t_repair_cut_paced and t_repair_cut_blocked use too.
    * - t_snoop_wait
      - Snoop answers while the request channel is held off for 1,000 cycles, and the commit
        bound under a hammering agent.
@@ -265,6 +270,21 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        tag, IRQ_STATUS.PERR must be set and PERR must have counted one. The request's own
        answer must then be taken, with no further PERR, and the read must return the home's
        line or the write carry the device's bytes without poison.
+   * - t_repair_cut_paced
+     - Home latency 70 for OWN and OWN_D. Each of 119 rounds writes 25 partial one-beat lines
+       on IDs 2 to 13, paced at the buffer, then a whole stashed line X on ID 1, and releases W
+       5 cycles after X's grant. An 8-line read on ID 20 comes 16, 14 and so on to 4 cycles
+       before the release, at each read latency from 24 to 40, so that its RD_DATA fall
+       around X's last beat. Every round in which X meets the cut-through conditions must
+       have its WR_STASH within 4 cycles of its last beat, and at least 40 rounds must meet
+       them.
+   * - t_repair_cut_blocked
+     - Home latency 70 for OWN and OWN_D and 30 for RD_ONCE. Each of 26 rounds writes a
+       partial line P on ID 2 (one 32-byte beat, or three 16-byte beats) and then a whole
+       stashed line X on ID 1, and reads three lines so that RD_DATA come at d, d+2 and d+3.
+       W is released from 6 cycles before d to 6 cycles after it, so that in some rounds P's
+       last beat meets an RD_DATA and X's last beat falls between it and the next two. The
+       same checks as t_repair_cut_paced apply, with at least 10 rounds meeting the conditions.
 
 Features and tests
 ==================
@@ -374,7 +394,8 @@ Cover point names are those of dv/cover/bnt_iocb_cov.sv, as ``group.coverpoint``
      - t_sr3, t_cover_aged_read.
      - cg_read.cp_aged
    * - Performance: line rate, snoop answer time, stash within 4 cycles
-     - t_line_rate, t_line_rate_snoop, make -C dv/tb full, t_dr8, t_stash_cut, t_dr10.
+     - t_line_rate, t_line_rate_snoop, make -C dv/tb full, t_dr8, t_stash_cut, t_dr10,
+       t_repair_cut_paced, t_repair_cut_blocked.
      -
    * - Errors: poison sources, dropped GRANT, GRANT_D and RD_DATA
      - t_partial_poison, t_dr7, t_sr6, t_regs (protocol errors), t_release_read_orders

@@ -451,7 +451,7 @@ TB_TEST(t_repair_cut_paced, 400000) {
   const std::vector<int> read_offsets = {-16, -14, -12, -10, -8, -6, -4};
   const int first_latency = 24;
   const int last_latency = 40;
-  const size_t least = 12;
+  const size_t least = 40;
   CutCheck cut(env);
 
   uint64_t x = 0;
@@ -528,7 +528,7 @@ TB_TEST(t_repair_cut_blocked, 400000) {
   const int user = 1 << kAwuserStash | 12 << kAwuserCoreLsb;
   const int first_offset = -6;
   const int last_offset = 6;
-  const size_t least = 8;
+  const size_t least = 10;
   CutCheck cut(env);
 
   uint64_t x = 0;
