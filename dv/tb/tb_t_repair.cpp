@@ -433,7 +433,7 @@ void cut_summary(Env& env, CutCheck& cut, const std::vector<CutRound>& rounds, s
   for (const auto& [reason, count] : missed) reasons += "; " + std::to_string(count) + " " + reason;
   expect(env, qualified >= least, "line X met the cut-through conditions in %zu of %zu rounds, at least %zu needed",
          qualified, rounds.size(), least);
-  note(env, "X met the conditions in %zu of %zu rounds (at least %zu needed), %zu of them with inbound data in both "
+  note(env, "X met the conditions in %zu of %zu rounds (at least %zu needed), %zu of them with inbound handshakes in both "
        "cycles after its last beat, %zu late; lines checked %llu, in time %llu%s",
        qualified, rounds.size(), least, pressed, late, ull(cut.qualified()), ull(cut.in_time()), reasons.c_str());
 }
@@ -445,7 +445,6 @@ TB_TEST(t_repair_cut_paced, 400000) {
   start(env);
   HomeConfig& home = env.home.config();
   home.grant_latency = 70;
-  home.read_latency = 30;
   const int user = 1 << kAwuserStash | 9 << kAwuserCoreLsb;
   const int partials = 25;
   const std::vector<int> read_offsets = {-16, -14, -12, -10, -8, -6, -4};
@@ -515,7 +514,7 @@ TB_TEST(t_repair_cut_paced, 400000) {
   }
   env.axi.w_gate = nullptr;
   settle(env, 50000);
-  cut_summary(env, cut, rounds, least, "last partial");
+  cut_summary(env, cut, rounds, least, "the last partial segment's");
 }
 
 // a partial segment whose last beat meets an RD_DATA, then X's last beat in the next cycle and
@@ -534,7 +533,7 @@ TB_TEST(t_repair_cut_blocked, 400000) {
   uint64_t x = 0;
   uint64_t reads = 0;
   uint64_t x_granted = 0;
-  uint64_t read_done = 0;
+  uint64_t read_due = 0;
   uint64_t release = kForever;
   uint64_t before = 0;
   int offset = 0;
@@ -551,9 +550,9 @@ TB_TEST(t_repair_cut_blocked, 400000) {
   env.home.read_data_hooks.push_back([&](uint64_t cycle, uint64_t, int) { inbound.push_back(cycle); });
   // the first RD_DATA is due a read latency after the first RD_ONCE, and W opens around it
   env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
-    if (event.op != kReqRdOnce || read_done) return;
-    read_done = cycle + home.read_latency;
-    release = read_done + offset;
+    if (event.op != kReqRdOnce || read_due) return;
+    read_due = cycle + home.read_latency;
+    release = read_due + offset;
   });
   env.tickers.push_back([&](uint64_t cycle) {
     for (const auto& [at, ar] : scheduled) {
@@ -568,7 +567,7 @@ TB_TEST(t_repair_cut_blocked, 400000) {
       x = base + 1;
       reads = base + 0x10;
       x_granted = 0;
-      read_done = 0;
+      read_due = 0;
       release = kForever;
       inbound.clear();
       scheduled.clear();
@@ -582,14 +581,16 @@ TB_TEST(t_repair_cut_blocked, 400000) {
       env.axi.write(env.axi.make_lines(1, x, 1, user, env.rng));
       if (!env.run_until([&] { return x_granted != 0; }, 2000, "GRANT of line X")) return;
 
-      // RD_ONCE of one line, then of two lines two cycles later, so the RD_DATA come at d, d+2, d+3
+      // a one-line read, then a two-line read two cycles later, so the RD_DATA come at d, d+2 and d+3
       scheduled.push_back({env.cycle(), read_of(20, addr_of(reads), 0)});
       scheduled.push_back({env.cycle() + 2, read_of(20, addr_of(reads + 1), 1)});
       if (!env.drain(20000)) return;
 
       CutRound round;
-      round.label = std::string(shape ? "P of three 16-byte beats" : "P of one 32-byte beat") + ", W released at the first RD_DATA " +
-                    (offset < 0 ? "- " : "+ ") + std::to_string(std::abs(offset));
+      char label[80];
+      snprintf(label, sizeof(label), "P of %s, W released at the first RD_DATA %+d",
+               shape ? "three 16-byte beats" : "one 32-byte beat", offset);
+      round.label = label;
       round.release = release;
       round.before = before;
       round.x = x;

@@ -298,10 +298,13 @@ void CutCheck::judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, 
   }
   qualified_++;
   if (shown > result.beat + kBound) {
-    env_.log.error(cycle, "cut", "line 0x%llx of ID %d met the cut-through conditions: last W beat in cycle %llu, %s shown in cycle %llu, %llu cycles after, bound %llu",
-                   static_cast<unsigned long long>(segment.line), segment.id, static_cast<unsigned long long>(result.beat),
-                   wd_name(event.op), static_cast<unsigned long long>(shown),
-                   static_cast<unsigned long long>(shown - result.beat), static_cast<unsigned long long>(kBound));
+    env_.log.error(cycle, "cut",
+                   "line 0x%llx of ID %d met the cut-through conditions: last W beat in cycle %llu, %s shown in "
+                   "cycle %llu, %llu cycles after, bound %llu",
+                   static_cast<unsigned long long>(segment.line), segment.id,
+                   static_cast<unsigned long long>(result.beat), wd_name(event.op),
+                   static_cast<unsigned long long>(shown), static_cast<unsigned long long>(shown - result.beat),
+                   static_cast<unsigned long long>(kBound));
   } else {
     in_time_++;
   }
@@ -323,16 +326,19 @@ void CutCheck::finish() {
     const Segment& segment = segments_[index];
     Result& result = results_[segment.result];
     auto snooped = snoops_.find(segment.line);
-    bool lost = snooped != snoops_.end() &&
-                std::any_of(snooped->second.begin(), snooped->second.end(), [&](uint64_t c) { return c >= result.grant; });
+    bool lost = snooped != snoops_.end() && std::any_of(snooped->second.begin(), snooped->second.end(),
+                                                         [&](uint64_t snoop) { return snoop >= result.grant; });
     if (lost) {
       result.qualified = false;
       result.missed = "snooped";
       continue;
     }
     qualified_++;
-    env_.log.error(env_.cycle(), "cut", "line 0x%llx of ID %d met the cut-through conditions at its last W beat in cycle %llu and was never written",
-                   static_cast<unsigned long long>(segment.line), segment.id, static_cast<unsigned long long>(result.beat));
+    env_.log.error(env_.cycle(), "cut",
+                   "line 0x%llx of ID %d met the cut-through conditions at its last W beat in cycle %llu and was "
+                   "never written",
+                   static_cast<unsigned long long>(segment.line), segment.id,
+                   static_cast<unsigned long long>(result.beat));
   }
   waiting_.clear();
 }
