@@ -197,7 +197,10 @@ module bnt_axi_wpath
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wslot_take |-> i_wslot_vld);
   // a segment is presented in the cycle after its last beat
   a_seg_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_pop |=> out_vld_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sq_pop |=> o_wseg_valid && o_wseg_idx == $past(
+      sq_idx
+  ));
   a_beat_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_valid |-> beat_r <= sq_beats);
 
