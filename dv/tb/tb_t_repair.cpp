@@ -1,8 +1,7 @@
 #include <algorithm>
+#include <map>
 #include <string>
 #include <vector>
-
-#include <map>
 
 #include "tb_tests.h"
 

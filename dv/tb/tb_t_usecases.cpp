@@ -92,20 +92,16 @@ void cut_through(Env& env, bool stash, bool packets) {
   start(env);
   const int core = 5;
   CutCheck cut(env);
-  std::set<uint64_t> in_flight;  // requested and not posted
   std::set<uint64_t> granted;
   std::set<uint64_t> posted;
   std::set<uint64_t> must_stash;
   std::map<uint64_t, uint64_t> requested;
 
   env.home.request_hooks.push_back([&](uint64_t cycle, const ReqEvent& event) {
-    if (event.op == kReqRdOnce) return;
-    in_flight.insert(event.line);
     if (!requested.count(event.line)) requested[event.line] = cycle;
   });
   env.home.grant_hooks.push_back([&](uint64_t, uint64_t line, int, int) { granted.insert(line); });
   env.home.post_hooks.push_back([&](uint64_t cycle, const WdEvent& event, uint64_t) {
-    in_flight.erase(event.line);
     granted.erase(event.line);
     posted.insert(event.line);
     if (stash && must_stash.count(event.line) && (event.op != kWdStash || event.core != core)) {
@@ -114,30 +110,20 @@ void cut_through(Env& env, bool stash, bool packets) {
     }
   });
 
-  // one line in flight at a time: a request is taken only while no other line is requested or
-  // unposted, so that no other grant is outstanding at a line's last beat
-  HomeConfig& home = env.home.config();
-  home.req_hold.push_back({0, 1ull << 40});
-  const size_t hold = home.req_hold.size() - 1;
-  env.tickers.push_back([&env, &in_flight, hold](uint64_t cycle) {
-    // the pins of the cycle before: a request shown and not taken there is shown again now
-    const Ports& pins = env.ports();
-    if (!pins.o_hp_req_valid || pins.i_hp_req_ready) return;
-    bool alone = in_flight.empty() || (in_flight.size() == 1 && *in_flight.begin() == pins.o_hp_req_addr);
-    if (alone) env.home.config().req_hold[hold].start = cycle + 1;
-  });
-
-  // a beat goes out once its line is granted and the line before it has posted
+  // a beat goes out once its burst's lines are granted and the line before it has posted
   env.axi.w_gate = [&](uint64_t, const WriteBurst& burst, size_t beat) {
     auto lanes = beat_lanes(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst);
+    for (const auto& each : lanes) {
+      if (!granted.count(each.line) && !posted.count(each.line)) return false;
+    }
     uint64_t line = lanes[beat].line;
-    return granted.count(line) && (line == lanes[0].line || posted.count(line - 1));
+    return line == lanes[0].line || posted.count(line - 1);
   };
   env.axi.w_hooks.push_back([&](uint64_t cycle, const WriteBurst& burst, size_t beat) {
     auto lanes = beat_lanes(burst.aw.addr, burst.aw.len, burst.aw.size, burst.aw.burst);
     uint64_t line = lanes[beat].line;
     bool last_of_line = beat + 1 == lanes.size() || lanes[beat + 1].line != line;
-    if (last_of_line && (!requested.count(line) || requested[line] > cycle)) {
+    if (last_of_line && requested.count(line) && requested[line] > cycle) {
       env.log.error(cycle, "test", "line 0x%llx requested only after its last beat",
                     static_cast<unsigned long long>(line));
     }

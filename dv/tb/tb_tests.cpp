@@ -154,6 +154,7 @@ CutCheck::CutCheck(Env& env) : env_(env) {
       Segment segment{aw.id, lanes[beat].line, end - beat};
       segment.stash = stash_enabled_ && (aw.user >> kAwuserStash & 1);
       segment.core = aw.user >> kAwuserCoreLsb & (kNumCores - 1);
+      segment.relaxed = aw.user >> kAwuserRelaxed & 1;
       size_t index = segments_.size();
       segments_.push_back(segment);
       w_order_.push_back(index);
@@ -263,7 +264,7 @@ std::string CutCheck::conditions(const Segment& segment, uint64_t beat, bool inb
   if (own.op != kReqOwn) return "granted by GRANT_D";
   if (own.cycle >= beat) return "granted in its last-beat cycle";
   for (const auto& [each, grant] : granted_) {
-    if (each == tag) continue;
+    if (each == tag || later_in_chain(segment, index, grant.line)) continue;
     snprintf(text, sizeof(text), "line 0x%llx, granted in cycle %llu, not posted", line_hex(grant.line),
              cycle_of(grant.cycle));
     return text;
@@ -278,6 +279,14 @@ std::string CutCheck::conditions(const Segment& segment, uint64_t beat, bool inb
     }
   }
   return "";
+}
+
+// a later line of the same ID without the relaxed bit cannot commit ahead of the line
+bool CutCheck::later_in_chain(const Segment& segment, size_t index, uint64_t line) {
+  auto open = open_by_line_.find(line);
+  if (open == open_by_line_.end() || open->second.empty()) return false;
+  const Segment& other = segments_[open->second.front()];
+  return other.id == segment.id && open->second.front() > index && !other.relaxed;
 }
 
 void CutCheck::judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, size_t index) {

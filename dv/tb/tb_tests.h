@@ -108,6 +108,7 @@ class CutCheck {
     uint64_t strobes = 0;
     bool poison = false;
     bool stash = false;
+    bool relaxed = false;
     int core = 0;
     int result = -1;
   };
@@ -120,6 +121,7 @@ class CutCheck {
   void judge_beats(uint64_t cycle);
   void judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, size_t index);
   std::string conditions(const Segment& segment, uint64_t beat, bool inbound, Result& result);
+  bool later_in_chain(const Segment& segment, size_t index, uint64_t line);
 
   Env& env_;
   bool stash_enabled_ = true;
