@@ -318,14 +318,13 @@ so no pick spans all trackers in one cycle. The group choice passes over a group
 free tracker is picked in the same cycle, so the chosen group always holds one. The segment carries the line address, chain, burst, relaxed bit,
 resolved stash and core, the covered flag and the last flag.
 
-A data slot is taken from the pool at a segment's first W beat. The beats of a segment merge
-in a staging register, byte by byte under their strobes, and the segment is written to its
-slot once, at its end, with its byte mask and poison. That write is the wseg handshake and
-sets data_done. The last beat of a segment is merged straight into the W path's output
-register and is taken only in a cycle in which that register is empty or written. Every
-segment is therefore offered to the buffer in the cycle after its last beat and never waits
-behind an earlier segment, which the cut-through needs. At line rate the buffer's write port
-carries one segment a cycle. The depth of the W input path and the way beats that lead their
+A data slot is taken from the pool at a segment's first W beat. The beats before a segment's
+last merge in a staging register, byte by byte under their strobes. The last beat is merged
+into the W path's output register, and is taken only in a cycle in which that register is
+empty or written, so every segment is offered to the buffer in the cycle after its last beat
+and never waits behind an earlier segment, as the cut-through needs. The segment is written
+to its slot once, with its byte mask and poison. That write is the wseg handshake and sets
+data_done. At line rate the buffer's write port carries one segment a cycle. The depth of the W input path and the way beats that lead their
 AW are held are left to bnt_axi_in's design.
 
 bnt_axi_in counts commits and posts per burst. It sends B once every line of a burst has

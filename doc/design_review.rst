@@ -11,9 +11,10 @@ to MR11 from a check of the change that merges a partial line with its old data 
 commit queue reads it, in place of a merge copy in the buffer. Row RT1 comes from a later
 reading of the read turns against the request fairness rule. Rows RC1 and RC2 come from a
 check of the change that starts commit selection at registers, with the starved line
-committing in the cycle after its grant. Rows LR1 to LR5 are faults found in the released
-design by directed cases, row LR6 a fault of LR5's fix found the same way, and rows PR1 to
-PR4 come from a check of the change that mends LR1 to LR4. Where a later fix replaced an earlier one, the row gives the fix in force.
+committing in the cycle after its grant. Rows LR1 to LR6 are faults found in the released
+design by directed cases (LR6 is met more often under LR5's pacing), and rows PR1 to PR4
+come from a check of the change that mends LR1 to LR4. Where a later fix replaced an earlier
+one, the row gives the fix in force.
 
 The covering tests are top-level tests of the harness. The protocol models are run by
 ``make model``.
@@ -116,9 +117,9 @@ The covering tests are top-level tests of the harness. The protocol models are r
      - The last beat, buffer write, commit, buffer read, macro output and registered
        WR_STASH take 5 cycles against 4, and every port conflict adds one.
      - major
-     - Cut-through. A ready head that finds the commit queue empty commits on its last beat
-       and sends WR_STASH from the W staging register while the buffer is written in
-       parallel.
+     - Cut-through. A ready head that finds the commit queue empty commits as its segment is
+       written, in the cycle after its last beat, and sends WR_STASH from the segment while
+       the buffer is written in parallel.
      - t_dr10 (passes, make test)
    * - DR11
      - With the slot index equal to the tracker index, one-line writes at offset 32 touch two

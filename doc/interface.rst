@@ -957,9 +957,9 @@ Where requests meet
        commits only in a cycle in which no chain's head is picked. Between a cut-through and
        another ready head the order is free.
    * - Buffer write port
-     - Inbound data first, then W segments. A W segment waits while the port is taken, and
-       o_wready is low for the next segment's last beat while it waits. A partial segment, one whose strobes leave holes, also waits while
-       the pace count is above 16. The count rises by two in the cycle in which a partial
+     - Inbound data first, then W segments. A W segment waits while the port is taken. A
+       partial segment, one whose strobes leave holes, also waits while the pace count is
+       above 16. The count rises by two in the cycle in which a partial
        segment is written and falls by one in every cycle in which it is above zero, so a
        run of more than 16 partial segments is written in every second cycle.
    * - Buffer read port
@@ -1047,10 +1047,15 @@ is its chain's head, holds ownership, has all 64 strobes set, finds the commit q
 write-data output empty, and no snoop blocks it. It then commits in that cycle, and its
 write-data message (WR_STASH for a stashed line) is presented no later than 4 cycles after
 the handshake of the line's last W beat. The testbench can establish these conditions at the
-ports when every earlier line of the chain has posted, the line's grant was handshaken before
-its last W beat, every other line granted before its last W beat has posted by then, no GRANT
-or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last W beat, and
-no snoop of the line is handshaken between its grant and its write-data message.
+ports when all of the following hold:
+
+* Every earlier line of the chain has posted.
+* The line's GRANT was handshaken before its last W beat.
+* Every other line granted before its last W beat has posted by then, except later lines of
+  the same AXI ID without the relaxed bit.
+* No GRANT or GRANT_D of another line, and no RD_DATA, is handshaken in the cycle of its last
+  W beat.
+* No snoop of the line is handshaken between its grant and its write-data message.
 
 Errors
 ======

@@ -89,11 +89,12 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
        target.
    * - t_stash_cut, t_dr10, t_sr5
      - Cut-through lines, stashed and not, in bursts of whole lines, narrow bursts and
-       100-byte packets. The home takes one line's request at a time, and each beat waits for
-       its line's grant, so every whole line must meet the cut-through conditions at the
-       ports and be written within 4 cycles of its last W beat. The conditions are those of
-       the interface's Performance section, checked from port events by CutCheck
-       (dv/tb/tb_tests.h), which t_repair_cut_paced and t_repair_cut_blocked use too.
+       100-byte packets. A burst's beats wait until all its lines are granted, and each line's
+       beats until the line before it has posted, so every whole line must meet the
+       cut-through conditions at the ports and be written within 4 cycles of its last W beat.
+       The conditions are those of the interface's Performance section, checked from port
+       events by CutCheck (dv/tb/tb_tests.h), which t_repair_cut_paced and
+       t_repair_cut_blocked use too.
    * - t_snoop_wait
      - Snoop answers while the request channel is held off for 1,000 cycles, and the commit
        bound under a hammering agent.
@@ -515,7 +516,7 @@ Not checked
   home takes every response at once. That it falls at exactly four unanswered snoops is
   checked by an assertion in bnt_snp, in simulation.
 * No test checks the cycles in which o_wready must be high, because the specification lets
-  it fall for buffer and staging backpressure.
+  it fall for free slots and for a segment that waits for the buffer's write port.
 * The harness list runs at NTRK = 128 and NCHAIN = 16 only. ``make -C dv/tb small`` runs the
   tests of dv/tb/tests_small.list (t_repair_third_loss and its two variants) in the NTRK = 16,
   NCHAIN = 4 build. The formal size (4 and 2) is run by the unit testbenches and make formal,
