@@ -324,8 +324,9 @@ into the W path's output register, and is taken only in a cycle in which that re
 empty or written, so every segment is offered to the buffer in the cycle after its last beat
 and never waits behind an earlier segment, as the cut-through needs. The segment is written
 to its slot once, with its byte mask and poison. That write is the wseg handshake and sets
-data_done. At line rate the buffer's write port carries one segment a cycle. The depth of the W input path and the way beats that lead their
-AW are held are left to bnt_axi_in's design.
+data_done. At line rate the buffer's write port carries one segment a cycle. The depth of
+the W input path and the way beats that lead their AW are held are left to bnt_axi_in's
+design.
 
 bnt_axi_in counts commits and posts per burst. It sends B once every line of a burst has
 posted, in AW order per ID, with SLVERR when a W beat of the burst was poisoned. A burst's

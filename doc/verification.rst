@@ -481,10 +481,10 @@ writes build/coverage/cover_points.txt and the uncovered RTL points.
      - Measured
    * - RTL lines reached, after exclusions
      - 90%
-     - 100.0% (378 of 378)
+     - 100.0% (376 of 376)
    * - RTL branches reached, after exclusions
      - 90%
-     - 99.2% (589 of 594)
+     - 99.2% (587 of 592)
    * - Cover points hit
      - every one
      - 289 of 289
