@@ -17,16 +17,9 @@ line can be written as a stash request into a chosen core's L2, cut through from
 when its ownership is already held. Snoops are looked up in a CAM port of their own and are
 answered in a fixed three cycles. Registers are on APB.
 
-The bridge has every feature of its specification (release 1.0). Since that release, its commit
-select reads registered ready vectors, a starved line commits in the cycle after its grant from
-a flag registered at the grant, and the buffer compares its same-slot forwarding from registered
-addresses, for timing. Four faults of the release are mended. A read that copies a committed
-line from the buffer holds the line's slot and not its tracker, so no write waits on R. A line
-that has lost ownership is written with byte enables instead of upgrading, so no line loses
-ownership a third time. An RD_DATA taken before its RD_ONCE's handshake is dropped as a
-protocol error. The reset is timed at full size. Long runs of partial W segments are also
-paced, so that their old data shares the buffer's write port. What the bridge still misses is
-listed under [Known issues](#known-issues).
+The bridge has every feature of its specification. It was released as 1.0, and the commit log
+records what has changed since. What it still misses is listed under
+[Known issues](#known-issues).
 
 ```
                  +---------------------------- bnt_iocb -----------------------------+
@@ -53,12 +46,15 @@ listed under [Known issues](#known-issues).
 - Coherent host port with request, write-data, snoop, snoop-response, response and
   read-data channels, defined in [doc/interface.rst](doc/interface.rst).
 - Ownership requested ahead of commit, up to 128 lines in flight, with retry after a loss
-  and a starvation rule that bounds the commit time under a hammering agent.
-- Per-ID ordering chains with relaxed lines, one commit a cycle, and cut-through stash
-  requests from the W staging register.
+  and a starvation rule that bounds the commit time under a hammering agent. A line loses
+  ownership at most twice.
+- Per-ID ordering chains with relaxed lines, one commit a cycle, and cut-through: a head
+  line that holds ownership commits as its W segment is written, in the cycle after its
+  last beat, and its write-data message is built from that segment.
 - Partial lines merged with old data from the home; poison carried per line.
 - Reads served from a committed line still in the buffer, otherwise sent as RD_ONCE, held
-  behind earlier writes of the same ID.
+  behind earlier writes of the same ID. A copy holds the line's buffer slot, not its
+  tracker, so no write waits on R.
 - APB registers with stash steering windows, 64-bit event counters and interrupts. The C
   header is [sw/bnt_iocb_regs.h](sw/bnt_iocb_regs.h).
 
@@ -340,18 +336,18 @@ In the release's CI run on 8 cores, the bridge's 30 rows took 3.3 minutes; the f
 | line rate, 100,000 lines of unaligned 1-16 line packets with partial first and last lines, each followed by a 16-byte descriptor line, 16 IDs, 80-cycle home | none | 0.744 | `make -C dv/tb full` (t_line_rate_partial) |
 | partial lines, 3,000 one-line writes at offset 32 (6,000 partial lines), 80-cycle home | >= 0.45 lines/cycle, 90% of the buffer write port's bound for merged lines (design review DR11) | 0.496 on seeds 1, 2 and 3 | `make test` (t_dr11) |
 | snoop answer, request channel held off 1,000 cycles | miss <= 3, hit <= 5 cycles | 3 worst for MISS and INV; every answer of every test is checked against 3 and 5 | `make test` (t_snoop_wait, t_dr8) |
-| stash request after a line's last W beat | <= 4 cycles | within 4 for every cut-through line | `make test` (t_stash_cut, t_dr10) |
+| stash request after a line's last W beat, whenever the interface's port conditions hold | <= 4 cycles | within 4 for every line that met them (all 24 whole lines of t_stash_cut); 2 cycles in each of the 98 of 119 rounds that met them behind 25 paced partial segments with read data around the last beat, and in each of the 20 of 26 rounds behind a segment held by read data | `make test` (t_stash_cut, t_dr10, t_repair_cut_paced, t_repair_cut_blocked) |
 | commit time under a hammering agent, L = 80 | specification's bound, 876 + 65 cycles | 301 cycles worst (263 with lines written on two IDs) | `make test` (t_corner_starve_full, t_snoop_wait, t_release_hammer_shared) |
 | descriptor order, 16 streams, 4 agents, 5% snooped, resets | zero violations | zero | `make test`, `make -C dv/tb full` (t_desc_order) |
 | ordering, single commit, snoop rules and answer timing of bnt_ord and bnt_snp at 4 trackers and 2 chains | proved | proved by k-induction (depth 8) | `make formal` |
-| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (378), 99.2% of branches (589 of 594) | `make coverage` |
+| line and branch coverage of the RTL, after exclusions | 90% each | 100.0% of lines (376), 99.2% of branches (587 of 592) | `make coverage` |
 | cover points of the test plan hit | every one | 289 of 289 | `make coverage` |
 | mutants, 30 one-line RTL faults (deliberate test bugs) | each caught or proved equivalent, at most two waived | 30 caught, none waived | `make mutants-ci` |
 | protocol models of the host-port messages and the tracker pipeline | no deadlock, no ownership, data or ordering violation | none found in any model | `make model` |
-| setup slack of the full design at 425 MHz, slow corner, before placement, reset timed with a 650 ps tree budget | >= 0 ps | +133 ps, total negative slack 0; reset paths +133 ps | `make synth` |
+| setup slack of the full design at 425 MHz, slow corner, before placement, reset timed with a 650 ps tree budget | >= 0 ps | +115 ps, total negative slack 0; reset paths +115 ps | `make synth` |
 | layout of each unit at 425 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by all eight units | `make pnr-bridge` |
 | routed netlist of each unit against its RTL | equal | proved equal, all eight units | `make pnr-bridge` |
-| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (100,645 cells) | `make gls-bridge` |
+| synthesized netlist at 16 trackers and 4 chains | passes one top-level test, every control output known after reset from X | t_smoke passes, all 15 control outputs known (100,911 cells) | `make gls-bridge` |
 
 Line rate against home latency, 20,000 lines of aligned bursts on 16 IDs, no snoops
 (`make -C dv/tb sweep`):
@@ -366,24 +362,24 @@ placement, `make synth`:
 
 | figure | value |
 | --- | --- |
-| cells | 249,712, of them 40,979 registers and 9 fakeregfile_128x64 macros |
-| area, macros included | 35,838 um2 |
-| worst setup slack | +133 ps (target 0, met) |
+| cells | 249,620, of them 40,971 registers and 9 fakeregfile_128x64 macros |
+| area, macros included | 35,746 um2 |
+| worst setup slack | +115 ps (target 0, met) |
 | total negative slack | 0 |
-| worst slack of a path from i_rst_n | +133 ps, to o_bvalid and o_rvalid |
-| estimate after layout (wires, clock tree, port buffers) | clock met with 270 ps to spare |
+| worst slack of a path from i_rst_n | +115 ps, to o_wready, o_bvalid and o_rvalid |
+| estimate after layout (wires, clock tree, port buffers) | clock met with 266 ps to spare |
 
 | unit | registers | worst slack (ps) | worst path |
 | --- | --- | --- | --- |
-| bnt_ord | 6,219 | 148 | i_rst_n to a chain's next-head register |
-| bnt_csr | 1,868 | 250 | i_rst_n to a counter event register |
-| bnt_buf | 1,154 | 250 | bnt_ord's commit-queue state through the slot takes to the free vector |
-| bnt_req | 1,254 | 352 | the buffer's free count through the request pick to the grant index |
-| bnt_axi_in | 9,447 | 388 | i_rst_n to the B arbiter's mask |
-| bnt_rd | 3,026 | 406 | the buffer's free count to the count of lines that need RD_ONCE |
-| bnt_trk | 15,857 | 420 | i_rst_n to the release arbiter's mask |
-| bnt_snp | 2,154 | 725 | i_rst_n to the decision register |
-| (inputs, outputs) | | 133 | i_rst_n to o_bvalid and o_rvalid |
+| bnt_ord | 6,219 | 170 | i_rst_n to a chain's next-head register |
+| bnt_csr | 1,868 | 258 | i_paddr to the counter hold register |
+| bnt_axi_in | 9,439 | 314 | i_rst_n to the W segment queue's count |
+| bnt_req | 1,254 | 327 | i_rst_n to the request arbiter's mask |
+| bnt_buf | 1,154 | 339 | i_rst_n to the free vector |
+| bnt_trk | 15,857 | 446 | i_rst_n to a tracker's state |
+| bnt_rd | 3,026 | 490 | bnt_ord's chain state to a read's state |
+| bnt_snp | 2,154 | 697 | i_rst_n to the snoop queue's read pointer |
+| (inputs, outputs) | | 115 | i_rst_n to o_wready, o_bvalid and o_rvalid |
 
 The unit rows count registers, because the netlist is flat after synthesis and only registers
 keep the name of their unit. The reset is timed like any input, with its net ideal before
@@ -396,15 +392,16 @@ from it is timed or its slack is negative. Synthesis builds for its own estimate
 and trades any time it has to spare there for area, so the slack timed before placement moves
 by hundreds of picoseconds between edits of unrelated logic. The runs of the release gave,
 oldest first, -132, -2, -12, -290, -104, -33, -89 and -245 ps, and the run with the starved
-commit registered at the grant gave +220 ps with the reset untimed. The run in the tables is
+commit registered at the grant gave +220 ps with the reset untimed. The last run before the W
+path's rule for last beats gave +133 ps. The run in the tables is
 the only one of the present RTL, with the synthesis script keeping 15% of the period free
 (tools/README.rst).
 
 Placement and routing (`make pnr`) run one unit at a time, because a design past 40,000 cells
 is laid out at a reduced size or unit by unit, and the top level stays far past that at
-reduced sizes: 100,645 cells at NTRK=16 and NCHAIN=4 (`make gls-bridge`), since most of its logic
+reduced sizes: 100,911 cells at NTRK=16 and NCHAIN=4 (`make gls-bridge`), since most of its logic
 does not grow with the number of trackers. Each of the eight units is laid out
-alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,030 cells. The line
+alone at NTRK=16 and NCHAIN=4, where the largest, bnt_axi_in, has 34,162 cells. The line
 buffer keeps its 128 slots and nine macros at that size, because its slot count does not
 follow NTRK. Every unit's logic is in one layout. Only the top level's own logic (the
 o_hp_active register and the gates that join event signals) is in none.
@@ -433,7 +430,7 @@ detailed routing and extraction, `make pnr`:
 
 | unit | cells after synthesis | cell area (um2) | utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | unrouted nets | router violations |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bnt_axi_in | 34,030 | 6,046 | 59.5% | 361.1 | 71.4 | 654.1 | 19.7 | 0 | 0 |
+| bnt_axi_in | 34,162 | 6,046 | 59.4% | 330.4 | 70.0 | 647.8 | 27.0 | 0 | 0 |
 | bnt_trk | 9,678 | 1,651 | 56.4% | 780.9 | 69.1 | 862.2 | 24.4 | 0 | 0 |
 | bnt_req | 3,517 | 916 | 87.0% | 249.7 | 0.0 | 616.8 | 0.0 | 0 | 0 |
 | bnt_ord | 16,363 | 3,661 | 71.2% | 219.9 | 70.5 | 584.6 | 15.8 | 0 | 0 |
@@ -446,9 +443,10 @@ Every figure meets its target (no negative slack, no unrouted net, no router vio
 hold slack of 0 in bnt_req and bnt_snp is that of ports wired straight to ports
 (i_oslot_idx to o_issue_old_slot, i_hp_snp_addr to o_scam_laddr), where both minimum delays
 are 0. Utilisation is the cell area over the core area, fill excluded. The routed netlist
-of each unit was proved equal to its RTL at the size laid out by the equivalence checker. All
-eight rows are from one run of `make pnr-bridge PNR_CORES=4` on the present RTL and
-constraints (798 s, on a machine shared with other jobs).
+of each unit was proved equal to its RTL at the size laid out by the equivalence checker. The
+bnt_axi_in row is from `make pnr-bridge PNR_UNITS=bnt_axi_in PNR_CORES=3` on the present RTL
+(117 s). The other seven rows are from one run of `make pnr-bridge PNR_CORES=4` on the same RTL
+of their units and the present constraints (798 s, on a machine shared with other jobs).
 
 ## Known issues
 
