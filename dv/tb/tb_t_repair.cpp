@@ -399,6 +399,17 @@ std::string near_beat(const std::vector<uint64_t>& cycles, uint64_t beat) {
   return text.empty() ? "none" : text;
 }
 
+// keeps a round and, with --verbose, prints what X met in it
+void add_round(Env& env, const CutCheck& cut, std::vector<CutRound>& rounds, CutRound round) {
+  const CutCheck::Result* result = result_of(cut, round.x);
+  if (env.options().verbose && result) {
+    printf("  %s: release %llu, segment before X %llu, X beat %llu shown %llu, inbound %s: %s\n", round.label.c_str(),
+           ull(round.release), ull(round.before), ull(result->beat), ull(result->shown),
+           near_beat(round.inbound, result->beat).c_str(), result->qualified ? "qualified" : result->missed.c_str());
+  }
+  rounds.push_back(std::move(round));
+}
+
 // checks that enough rounds had X qualify, names every late round and sums up the sweep
 void cut_summary(Env& env, CutCheck& cut, const std::vector<CutRound>& rounds, size_t least, const char* before) {
   cut.finish();
@@ -494,21 +505,9 @@ TB_TEST(t_repair_cut_paced, 400000) {
       read_at = release + offset;
       if (!env.drain(20000)) return;
 
-      CutRound round;
       char label[64];
       snprintf(label, sizeof(label), "AR at W release %+d, read latency %d", offset, latency);
-      round.label = label;
-      round.release = release;
-      round.before = last_partial;
-      round.x = x;
-      round.inbound = inbound;
-      const CutCheck::Result* result = result_of(cut, x);
-      if (env.options().verbose && result) {
-        printf("  %s: release %llu, last partial %llu, X beat %llu shown %llu, inbound %s: %s\n", label,
-               ull(release), ull(last_partial), ull(result->beat), ull(result->shown),
-               near_beat(inbound, result->beat).c_str(), result->qualified ? "qualified" : result->missed.c_str());
-      }
-      rounds.push_back(round);
+      add_round(env, cut, rounds, {label, release, last_partial, x, inbound});
     }
   }
   env.axi.w_gate = nullptr;
@@ -585,22 +584,10 @@ TB_TEST(t_repair_cut_blocked, 400000) {
       scheduled.push_back({env.cycle() + 2, read_of(20, addr_of(reads + 1), 1)});
       if (!env.drain(20000)) return;
 
-      CutRound round;
       char label[80];
       snprintf(label, sizeof(label), "P of %s, W released at the first RD_DATA %+d",
                shape ? "three 16-byte beats" : "one 32-byte beat", offset);
-      round.label = label;
-      round.release = release;
-      round.before = before;
-      round.x = x;
-      round.inbound = inbound;
-      const CutCheck::Result* result = result_of(cut, x);
-      if (env.options().verbose && result) {
-        printf("  shape %d offset %+d: release %llu, P beat %llu, X beat %llu shown %llu, inbound %s: %s\n", shape,
-               offset, ull(release), ull(before), ull(result->beat), ull(result->shown),
-               near_beat(inbound, result->beat).c_str(), result->qualified ? "qualified" : result->missed.c_str());
-      }
-      rounds.push_back(round);
+      add_round(env, cut, rounds, {label, release, before, x, inbound});
     }
   }
   env.axi.w_gate = nullptr;
