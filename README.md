@@ -285,11 +285,10 @@ Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
 run and are reported, but do not fail the target. `make lint`, `make elab`, `make coverage`,
-`make formal` and `make mutants-ci` take both blocks. `.ci/run` took 37.2 minutes of wall time
-on an 8-core machine, from a fresh clone with an empty HOME, with a gate-level run sharing the
-machine for its first ten minutes. `make test` gave 418 passed and 0 failed, and the 60 mutant
-rows took 10.2 minutes. That is past the aim of half an hour on 8 cores, and the run has not
-been timed on a 2-core machine.
+`make formal` and `make mutants-ci` take both blocks. `.ci/run` took 21.7 minutes of wall time
+on an 8-core machine, from a fresh clone with an empty HOME, and 118 minutes of user CPU time.
+`make test` gave 422 passed and 0 failed, and the 60 mutant rows took 6.4 minutes. The run has
+not been timed on a 2-core machine.
 
 Other targets: `make synth` and `make synth-feed` (full-size synthesis and timing of each
 block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout
@@ -461,6 +460,7 @@ target or a limit of the checks, not a failing test.
 | formal scope | The proofs check the properties in `formal/` at NTRK=4 and NCHAIN=2. The RTL's own assertions run only in simulation, because the formal front end does not take them, and bnt_ord's write-data fields are not checked. |
 | gate-level scope | `make gls` runs t_smoke on the synthesized netlist at NTRK=16 and NCHAIN=4, not on a routed one, and checks from unknown values only the control outputs over 200 idle cycles. |
 | harness size | The harness models 128 trackers and 16 chains only. Built at NTRK=16 it fails 9 tests on figures of the full size, and only t_smoke (`make gls`) and the three third-loss tests (`make test`, group tb_small) are run there. |
-| CI time | `.ci/run` took 37.2 minutes on 8 cores, past the aim of half an hour, and has not been timed on 2 cores, where it must finish well inside two hours. |
+| CI time | `.ci/run` took 21.7 minutes on 8 cores and has not been timed on 2 cores, where it must finish well inside two hours. Its 118 minutes of user CPU time suggest about an hour there, which was not measured. |
 | reset tree | `make synth` and `make synth-feed` time every path from i_rst_n at full size against a budget of 650 ps for the reset's buffer tree, scaled from the layout of bnt_trk at NTRK=16 with a quarter added for wires, which was not measured. No layout builds the full-size tree, and `make pnr` times the reset within each unit only. |
+| splitter dead cycle | The AXI splitter waits one cycle when the first line of a burst is the last before a 256 KiB boundary, where the architecture allows no dead cycle between bursts. The splitter testbench fails its line-rate check on it at seeds 17, 21, 23 and 31, which `make test` does not run. |
 | counters | The 64-bit event counters are never run past 2^32 events in a test. |
