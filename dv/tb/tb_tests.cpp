@@ -270,13 +270,18 @@ std::string CutCheck::conditions(const Segment& segment, uint64_t beat, bool inb
     return text;
   }
   if (inbound) return "GRANT, GRANT_D or RD_DATA handshaken in its last-beat cycle";
-  auto snooped = snoops_.find(segment.line);
-  if (snooped != snoops_.end()) {
-    for (uint64_t cycle : snooped->second) {
-      if (cycle < own.cycle) continue;
-      snprintf(text, sizeof(text), "snooped in cycle %llu", cycle_of(cycle));
-      return text;
-    }
+  return snooped_since(segment.line, own.cycle);
+}
+
+// the first snoop of the line from its grant on, empty if none
+std::string CutCheck::snooped_since(uint64_t line, uint64_t grant) const {
+  auto snooped = snoops_.find(line);
+  if (snooped == snoops_.end()) return "";
+  for (uint64_t cycle : snooped->second) {
+    if (cycle < grant) continue;
+    char text[64];
+    snprintf(text, sizeof(text), "snooped in cycle %llu", static_cast<unsigned long long>(cycle));
+    return text;
   }
   return "";
 }
@@ -294,16 +299,11 @@ void CutCheck::judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, 
   Result& result = results_[segment.result];
   result.shown = shown;
   result.posted = cycle;
-  auto snooped = snoops_.find(segment.line);
-  if (snooped != snoops_.end()) {
-    for (uint64_t snoop : snooped->second) {
-      if (snoop < result.grant) continue;
-      char text[64];
-      snprintf(text, sizeof(text), "snooped in cycle %llu", static_cast<unsigned long long>(snoop));
-      result.qualified = false;
-      result.missed = text;
-      return;
-    }
+  std::string snooped = snooped_since(segment.line, result.grant);
+  if (!snooped.empty()) {
+    result.qualified = false;
+    result.missed = snooped;
+    return;
   }
   qualified_++;
   if (shown > result.beat + kBound) {
@@ -334,12 +334,10 @@ void CutCheck::finish() {
   for (size_t index : waiting_) {
     const Segment& segment = segments_[index];
     Result& result = results_[segment.result];
-    auto snooped = snoops_.find(segment.line);
-    bool lost = snooped != snoops_.end() && std::any_of(snooped->second.begin(), snooped->second.end(),
-                                                         [&](uint64_t snoop) { return snoop >= result.grant; });
-    if (lost) {
+    std::string snooped = snooped_since(segment.line, result.grant);
+    if (!snooped.empty()) {
       result.qualified = false;
-      result.missed = "snooped";
+      result.missed = snooped;
       continue;
     }
     qualified_++;

@@ -122,6 +122,7 @@ class CutCheck {
   void judge_post(uint64_t cycle, const WdEvent& event, uint64_t shown, size_t index);
   std::string conditions(const Segment& segment, uint64_t beat, bool inbound, Result& result);
   bool later_in_chain(const Segment& segment, size_t index, uint64_t line);
+  std::string snooped_since(uint64_t line, uint64_t grant) const;
 
   Env& env_;
   bool stash_enabled_ = true;
