@@ -388,6 +388,8 @@ module tb_axi_split;
   int meas_allocs;
   int meas_wsegs;
   int meas_bubbles;
+  int meas_carry;
+  bit meas_gap;
   bit meas_seen;
   int held_ar;
   int b_stall[NUM_ID];
@@ -718,6 +720,15 @@ module tb_axi_split;
     aw_has = 1'b0;
     if (aw_budget > 0) aw_budget--;
   endtask
+
+  // segment i is the first of an INCR burst that goes on past the 256 KiB boundary after it
+  function automatic bit carry_first(int i);
+    wseg_t s;
+    if (i >= ws.size()) return 1'b0;
+    s = ws[i];
+    return wb[s.burst].first_seg == i && wb[s.burst].btype == int'(BURST_INCR) && !s.last &&
+        (&s.laddr[11:0]);
+  endfunction
 
   // segment offered to the tracker allocator
   task automatic on_alloc();
@@ -1119,8 +1130,13 @@ module tb_axi_split;
       end
       if (meas_on != 0) begin
         meas_cycles++;
-        if (alloc_valid && alloc_ready) meas_allocs++;
-        else meas_bubbles++;
+        if (alloc_valid && alloc_ready) begin
+          meas_allocs++;
+          if (meas_gap && carry_first(alloc_ptr)) meas_carry++;
+        end else begin
+          meas_bubbles++;
+        end
+        meas_gap = !(alloc_valid && alloc_ready);
       end
       if (alloc_valid && alloc_ready) begin
         on_alloc();
@@ -1428,6 +1444,8 @@ module tb_axi_split;
     meas_allocs = 0;
     meas_wsegs = 0;
     meas_bubbles = 0;
+    meas_carry = 0;
+    meas_gap = 1'b0;
     while (aw_budget > bursts - 40) @(negedge clk);
     meas_on = 1;
     while (aw_budget > 40) @(negedge clk);
@@ -1436,12 +1454,17 @@ module tb_axi_split;
     wait_drain();
     meas_seen = 1'b1;
     if (verbose) begin
-      $display("line rate: %0d cycles, %0d segments allocated, %0d written, %0d bubbles",
-               meas_cycles, meas_allocs, meas_wsegs, meas_bubbles);
+      $display(
+          "line rate: %0d cycles, %0d segments allocated, %0d written, %0d bubbles, %0d of them before a carry",
+          meas_cycles, meas_allocs, meas_wsegs, meas_bubbles, meas_carry);
     end
-    if (NTRK >= 64 && (meas_bubbles != 0 || meas_wsegs < meas_cycles - 2)) begin
-      `TB_ERR($sformatf("line rate: %0d bubbles in %0d cycles, %0d segment writes", meas_bubbles,
-                        meas_cycles, meas_wsegs))
+    // the one cycle allowed is the one before the first segment of a burst that carries past
+    // its first line's 256 KiB boundary
+    if (NTRK >= 64 && (meas_bubbles != meas_carry || meas_wsegs < meas_cycles - meas_carry - 2))
+    begin
+      `TB_ERR($sformatf(
+                  "line rate: %0d bubbles (%0d before a carry) in %0d cycles, %0d segment writes",
+                  meas_bubbles, meas_carry, meas_cycles, meas_wsegs))
     end
   endtask
 
