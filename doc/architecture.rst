@@ -311,12 +311,15 @@ Write path
 ==========
 
 AW acceptance maps the ID to a chain and enters the burst in the burst table. The splitter
-then issues one segment a cycle, with no dead cycle between bursts, and every segment
-allocates a tracker. bnt_trk keeps two free trackers prefetched for allocation. A free tracker is
-picked in two levels, the lowest free tracker of a group of 16 chosen in the previous cycle,
-so no pick spans all trackers in one cycle. The group choice passes over a group whose last
-free tracker is picked in the same cycle, so the chosen group always holds one. The segment carries the line address, chain, burst, relaxed bit,
-resolved stash and core, the covered flag and the last flag.
+then issues one segment a cycle, with no dead cycle between bursts, except one cycle after
+loading an INCR burst whose first line is the last before a 256 KiB boundary and which goes
+on past it: the carry into the upper part of the line address is taken from a register,
+which lags a load by a cycle. Every segment allocates a tracker. bnt_trk keeps two free
+trackers prefetched for allocation. A free tracker is picked in two levels, the lowest free
+tracker of a group of 16 chosen in the previous cycle, so no pick spans all trackers in one
+cycle. The group choice passes over a group whose last free tracker is picked in the same
+cycle, so the chosen group always holds one. The segment carries the line address, chain,
+burst, relaxed bit, resolved stash and core, the covered flag and the last flag.
 
 A data slot is taken from the pool at a segment's first W beat. The beats before a segment's
 last merge in a staging register, byte by byte under their strobes. The last beat is merged

@@ -462,5 +462,4 @@ target or a limit of the checks, not a failing test.
 | harness size | The harness models 128 trackers and 16 chains only. Built at NTRK=16 it fails 9 tests on figures of the full size, and only t_smoke (`make gls`) and the three third-loss tests (`make test`, group tb_small) are run there. |
 | CI time | `.ci/run` took 21.7 minutes on 8 cores and has not been timed on 2 cores, where it must finish well inside two hours. Its 118 minutes of user CPU time suggest about an hour there, which was not measured. |
 | reset tree | `make synth` and `make synth-feed` time every path from i_rst_n at full size against a budget of 650 ps for the reset's buffer tree, scaled from the layout of bnt_trk at NTRK=16 with a quarter added for wires, which was not measured. No layout builds the full-size tree, and `make pnr` times the reset within each unit only. |
-| splitter dead cycle | The AXI splitter waits one cycle when the first line of a burst is the last before a 256 KiB boundary, where the architecture allows no dead cycle between bursts. The splitter testbench fails its line-rate check on it at seeds 17, 21, 23 and 31, which `make test` does not run. |
 | counters | The 64-bit event counters are never run past 2^32 events in a test. |
