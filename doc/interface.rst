@@ -317,8 +317,9 @@ has no burst outstanding. A burst is outstanding from its AW handshake to its B 
 AW also waits while NUM_BURST bursts are outstanding, and while two accepted bursts wait to
 be split behind the one being split, so that a long burst can hold AW for up to one cycle per
 line, and one more for an INCR burst whose first line is the last before a 256 KiB boundary
-and which goes on past it. The AW channel is served in order, so an
-AW that waits holds every later AW, and the W beats of a waiting burst are held with it.
+and which goes on past it (such a burst crosses a 4 KiB boundary, which AXI4 does not allow).
+The AW channel is served in order, so an AW that waits holds every later AW, and the W beats
+of a waiting burst are held with it.
 
 B is returned for a burst after every line of the burst has posted, no earlier than the cycle
 after the last of those write-data handshakes. B responses of one ID are returned in AW
