@@ -285,10 +285,12 @@ Verilator and again in the second simulator, whose results end in `@sim2` (as in
 `unit/ord/seed1@sim2`). `make test-sim` runs the second simulator's part alone. Lint and
 coverage use Verilator alone. Tests listed in [dv/known_issues.txt](dv/known_issues.txt) still
 run and are reported, but do not fail the target. `make lint`, `make elab`, `make coverage`,
-`make formal` and `make mutants-ci` take both blocks. `.ci/run` took 21.7 minutes of wall time
-on an 8-core machine, from a fresh clone with an empty HOME, and 118 minutes of user CPU time.
-`make test` gave 422 passed and 0 failed, and the 60 mutant rows took 6.4 minutes. The run has
-not been timed on a 2-core machine.
+`make formal` and `make mutants-ci` take both blocks. `.ci/run` took 33.4 minutes of wall time
+on an 8-core machine, from a fresh clone with an empty HOME (21.7 minutes in an earlier run of
+the same tests on the same kind of machine). `make test` gave 422 passed and 0 failed, and the
+60 mutant rows took 10.5 minutes. Held to 2 of the 8 cores with `taskset`, the same run took
+116.5 minutes, of which the mutant rows took 36.9; the job counts there still followed the 8
+cores that the machine reports. It has not been timed on a 2-core machine.
 
 Other targets: `make synth` and `make synth-feed` (full-size synthesis and timing of each
 block), `make -C dv/feed/tb full` (the feed handler's 200,000-packet runs), `make pnr` (layout
@@ -460,6 +462,6 @@ target or a limit of the checks, not a failing test.
 | formal scope | The proofs check the properties in `formal/` at NTRK=4 and NCHAIN=2. The RTL's own assertions run only in simulation, because the formal front end does not take them, and bnt_ord's write-data fields are not checked. |
 | gate-level scope | `make gls` runs t_smoke on the synthesized netlist at NTRK=16 and NCHAIN=4, not on a routed one, and checks from unknown values only the control outputs over 200 idle cycles. |
 | harness size | The harness models 128 trackers and 16 chains only. Built at NTRK=16 it fails 9 tests on figures of the full size, and only t_smoke (`make gls`) and the three third-loss tests (`make test`, group tb_small) are run there. |
-| CI time | `.ci/run` took 21.7 minutes on 8 cores and has not been timed on 2 cores, where it must finish well inside two hours. Its 118 minutes of user CPU time suggest about an hour there, which was not measured. |
+| CI time | `.ci/run` must finish well inside two hours on 2 cores. Held to 2 of the 8 cores with `taskset` it took 116.5 minutes, just inside two hours and not well inside them; it has not been timed on a 2-core machine. On 8 cores it took 33.4 minutes, past the aim of half an hour. |
 | reset tree | `make synth` and `make synth-feed` time every path from i_rst_n at full size against a budget of 650 ps for the reset's buffer tree, scaled from the layout of bnt_trk at NTRK=16 with a quarter added for wires, which was not measured. No layout builds the full-size tree, and `make pnr` times the reset within each unit only. |
 | counters | The 64-bit event counters are never run past 2^32 events in a test. |
