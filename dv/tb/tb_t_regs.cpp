@@ -57,17 +57,35 @@ TB_TEST(t_regs, 600000) {
   env.apb_write(kRegIrqEnable, 0xffffffff);
   check_reg(env, kRegIrqEnable, 0x1f, "IRQ_ENABLE");
   env.apb_write(kRegIrqEnable, 0);
+  env.apb_write(kRegIrqEnable, 0x1f, 0xe);
+  check_reg(env, kRegIrqEnable, 0, "IRQ_ENABLE after a write without PSTRB[0]");
+  env.apb_write(kRegIrqEnable, 0x15, 0x1);
+  check_reg(env, kRegIrqEnable, 0x15, "IRQ_ENABLE after a write with PSTRB[0] alone");
+  env.apb_write(kRegIrqEnable, 0);
   env.apb_write(win_reg(3, 0), 0xffffffff);
   check_reg(env, win_reg(3, 0), 0xffffffc0, "WIN_BASE_LO");
   env.apb_write(win_reg(3, 1), 0xaabbccdd, 0x5);
   check_reg(env, win_reg(3, 1), 0x00bb00dd, "WIN_BASE_HI strobed");
   env.apb_write(win_reg(3, 4), 0xffffffff);
   check_reg(env, win_reg(3, 4), 0x3f01, "WIN_CTRL");
+  env.apb_write(win_reg(3, 4), 0, 0x1);
+  check_reg(env, win_reg(3, 4), 0x3f00, "WIN_CTRL after a write of 0 with PSTRB[0] alone");
+  env.apb_write(win_reg(3, 4), 0, 0x2);
+  check_reg(env, win_reg(3, 4), 0, "WIN_CTRL after a write of 0 with PSTRB[1] alone");
+  env.apb_write(win_reg(3, 4), 0xffffffff, 0x2);
+  check_reg(env, win_reg(3, 4), 0x3f00, "WIN_CTRL after a write of ones with PSTRB[1] alone");
+  env.apb_write(win_reg(3, 4), 0xffffffff, 0x1);
+  check_reg(env, win_reg(3, 4), 0x3f01, "WIN_CTRL after a write of ones with PSTRB[0] alone");
   for (int i = 0; i < 5; i++) env.apb_write(win_reg(3, i), 0);
   env.apb_write(kRegCtrl, 0x2);
   check_reg(env, kRegCtrl, 0x0, "CTRL after CNT_CLR");
   env.apb_write(kRegCtrl, 0x1);
   check_reg(env, kRegCtrl, 0x1, "CTRL");
+  env.apb_write(kRegCtrl, 0x0, 0xe);
+  check_reg(env, kRegCtrl, 0x1, "CTRL after a write of 0 without PSTRB[0]");
+  env.apb_write(kRegCtrl, 0x0, 0x1);
+  check_reg(env, kRegCtrl, 0x0, "CTRL after a write of 0 with PSTRB[0] alone");
+  env.apb_write(kRegCtrl, 0x1);
 
   // unmapped offsets and read-only registers
   for (uint32_t addr : {0x00cu, 0x014u, 0x030u, 0x0fcu, 0x114u, 0x1fcu, 0x260u, 0xffcu}) {
@@ -191,7 +209,9 @@ TB_TEST(t_regs, 600000) {
   env.step(4);
   check_reg(env, kRegPerrStatus, 0x7 | 11 << 8, "PERR_STATUS after GRANT and RD_DATA together");
   counts.value[kCntPerr] = 3;
-  env.apb_write(kRegPerrStatus, 0x7);
+  env.apb_write(kRegPerrStatus, 0x7, 0xe);
+  check_reg(env, kRegPerrStatus, 0x7 | 11 << 8, "PERR_STATUS after a clear without PSTRB[0]");
+  env.apb_write(kRegPerrStatus, 0x7, 0x1);
   check_reg(env, kRegPerrStatus, 11 << 8, "PERR_STATUS after clear");
 
   // counters against the events seen at the ports
@@ -216,13 +236,20 @@ TB_TEST(t_regs, 600000) {
   env.apb_write(kRegIrqEnable, 0x1);
   env.step(2);
   expect(env, env.ports().o_irq, "o_irq low with PERR pending and enabled");
-  env.apb_write(kRegIrqStatus, 0x1f);
+  env.apb_write(kRegIrqStatus, 0x1f, 0xe);
+  env.step(2);
+  check_reg(env, kRegIrqStatus, expected_status, "IRQ_STATUS after a clear without PSTRB[0]");
+  expect(env, env.ports().o_irq, "o_irq low after a clear without PSTRB[0]");
+  env.apb_write(kRegIrqStatus, 0x1f, 0x1);
   env.step(2);
   check_reg(env, kRegIrqStatus, 0, "IRQ_STATUS after clear");
   expect(env, !env.ports().o_irq, "o_irq high after IRQ_STATUS clear");
 
   // clearing the counters
-  env.apb_write(kRegCtrl, 0x3);
+  env.apb_write(kRegCtrl, 0x3, 0xe);
+  expect(env, read_counter(env, kCntCommit) == counts.value[kCntCommit],
+         "counter COMMIT changed by CTRL.CNT_CLR written without PSTRB[0]");
+  env.apb_write(kRegCtrl, 0x3, 0x1);
   for (int k = 0; k < kNumCounters; k++) check_reg(env, cnt_lo(k), 0, "counter after CNT_CLR");
 
   // reset returns every register to its reset value
