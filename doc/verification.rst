@@ -128,9 +128,11 @@ Each harness test is a line of dv/tb/tests.list and runs with every always-on ch
      - Resets under traffic, with AW, W, AR, an APB access and a snoop presented in the first
        cycle after each.
    * - t_regs
-     - Reset values, read-write fields, strobes, unmapped and read-only offsets, stash
-       windows, counters against port events, the held high word, interrupts, CNT_CLR and
-       reset.
+     - Reset values, read-write fields, unmapped and read-only offsets, stash windows,
+       counters against port events, the held high word, interrupts, CNT_CLR and reset. Byte
+       strobes: a WIN_BASE_HI write with two lanes, and each field in byte 0 of CTRL,
+       IRQ_ENABLE, IRQ_STATUS, PERR_STATUS and WIN_CTRL, and WIN_CTRL's core in byte 1,
+       written with its own lane's strobe alone and without it.
    * - t_dr1 to t_dr11, t_sr1 to t_sr6, t_rc1, t_rc2
      - The failing cases of the design review, one test each, as listed in the Design
        review document.
